@@ -51,6 +51,8 @@ module cw_tcptx_mac
   localparam int unsigned ReadAheadDepth = 4;
   localparam logic [15:0] WindowLimit = 16'hFFFF;
   localparam logic [7:0] ProtocolTcp = 8'd6;
+  // Hold the sum of 30 words, a TCP header with 40 bytes of options, without overflow
+  localparam int unsigned SumWidth = 21;
 
   typedef logic [HeaderBytes-1:0][7:0] header_t;
 
@@ -74,12 +76,12 @@ module cw_tcptx_mac
   } stream_e;
 
   // Ones' complement sum of 16-bit big-endian words
-  function automatic logic [19:0] sum_words(logic [63:0][7:0] bytes, int unsigned first,
-                                            int unsigned count);
-    logic [19:0] total;
+  function automatic logic [SumWidth-1:0] sum_words(logic [63:0][7:0] bytes, int unsigned first,
+                                                    int unsigned count);
+    logic [SumWidth-1:0] total;
     total = '0;
     for (int unsigned word = 0; word < count; word++) begin
-      total = total + 20'({bytes[first+2*word], bytes[first+2*word+1]});
+      total = total + SumWidth'({bytes[first+2*word], bytes[first+2*word+1]});
     end
     return total;
   endfunction
@@ -117,12 +119,12 @@ module cw_tcptx_mac
   );
 
   // Sums come in frame order, at most one for each record queued or in preparation
-  logic                                 sum_head_valid;
-  frame_sum_t                           sum_head;
-  logic                                 sum_pop;
-  logic                                 sum_have_q;
-  frame_sum_t                           frame_sum_q;
-  logic       [$clog2(SumDepth+1)-1:0]  unused_sum_count;
+  logic                                sum_head_valid;
+  frame_sum_t                          sum_head;
+  logic                                sum_pop;
+  logic                                sum_have_q;
+  frame_sum_t                          frame_sum_q;
+  logic       [$clog2(SumDepth+1)-1:0] unused_sum_count;
 
   cw_fifo #(
       .Width($bits(frame_sum_t)),
@@ -178,10 +180,10 @@ module cw_tcptx_mac
   logic        [          6:0] ip_offset_q;
   logic        [          6:0] tcp_offset_q;
   logic        [          5:0] tcp_len_q;
-  logic        [         19:0] tcp_sum_q;
-  logic        [         19:0] pseudo_sum_q;
-  logic        [         19:0] pseudo_sum_next;
-  logic        [         19:0] ip_sum_q;
+  logic        [ SumWidth-1:0] tcp_sum_q;
+  logic        [ SumWidth-1:0] pseudo_sum_q;
+  logic        [ SumWidth-1:0] pseudo_sum_next;
+  logic        [ SumWidth-1:0] ip_sum_q;
   logic                        send_q;
   logic                        clears_force_q;
   logic                        stream_start;
@@ -445,13 +447,13 @@ module cw_tcptx_mac
   end
 
   always_comb begin
-    logic [19:0] pseudo;
+    logic [SumWidth-1:0] pseudo;
     if (frame_q.hdr.ipv6) begin
       pseudo = sum_words(ip_bytes, 8, 16);
     end else begin
       pseudo = sum_words(ip_bytes, 12, 4);
     end
-    pseudo_sum_next = pseudo + 20'(ProtocolTcp) + 20'(tcp_len_q) + 20'(frame_q.len);
+    pseudo_sum_next = pseudo + SumWidth'(ProtocolTcp) + SumWidth'(tcp_len_q) + SumWidth'(frame_q.len);
   end
 
   always_ff @(posedge clk) begin
@@ -482,7 +484,7 @@ module cw_tcptx_mac
       frame_sum_q <= sum_head;
     end
   end
-  assign ip_checksum  = ~fold(24'(ip_sum_q));
+  assign ip_checksum = ~fold(24'(ip_sum_q));
 
   // ------------------------------------------------------------------------
   // Streaming: header chunks, staged payload, then padding to the minimum
