@@ -82,6 +82,12 @@ module tb_pdutx_ack;
   int unsigned tail_forwards = 0;
   int unsigned link_forwards = 0;
   int unsigned walks_disturbed = 0;
+  int unsigned done_waits = 0;
+
+  // Release offered but not taken on the last clock
+  bit          done_offered = 1'b0;
+  bit          clear_seen = 1'b0;
+  tx_done_t    done_offer;
 
   function automatic bit passes(logic [15:0] slot, drain_job_t job);
     return ((slot - job.old_acked) & job.mask) < ((job.new_acked - job.old_acked) & job.mask);
@@ -116,6 +122,23 @@ module tb_pdutx_ack;
       if (u_ack.tail_forward_q && u_ack.append_here) tail_forwards++;
       if (u_ack.link_forward_q && done_valid && done_ready) link_forwards++;
       if (u_ack.job_clear && u_ack.state_q != 2'd0) walks_disturbed++;
+
+      // Check that a release waiting for ready is held unchanged
+      if (done_offered && !clear_seen) begin
+        if (!done_valid) begin
+          fail($sformatf("release of task %0d withdrawn before it was taken",
+                         done_offer.task_index));
+        end else if (done !== done_offer) begin
+          fail($sformatf("release of task %0d changed to task %0d before it was taken",
+                         done_offer.task_index, done.task_index));
+        end
+      end
+      done_offered = done_valid && !done_ready;
+      if (done_offered) done_waits++;
+      done_offer = done;
+
+      // A clear may withdraw the release of its connection, so skip the next check after one
+      clear_seen = clear_valid;
 
       // Check a release against the head of the job's list
       if (done_valid && done_ready) begin
@@ -293,6 +316,7 @@ module tb_pdutx_ack;
              jobs_done, releases);
     $display("tb_pdutx_ack: %0d head port waits, %0d tail forwards, %0d link forwards, %0d walks disturbed",
              head_port_waits, tail_forwards, link_forwards, walks_disturbed);
+    $display("tb_pdutx_ack: %0d releases held for ready", done_waits);
     if (jobs_pushed != job_target || jobs_done != job_target) begin
       fail($sformatf("%0d jobs pushed and %0d walked, expected %0d", jobs_pushed, jobs_done,
                      job_target));
