@@ -8,6 +8,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -357,7 +358,7 @@ def run_mutant(root, build_root, row, baselines):
     ok, message = run_tests.build(tests[0], work / "build", MUTANT_FLAGS)
 
     # Run the fault only against a test that passes without it
-    if baselines[test_name].result().get(run_name) != "pass":
+    if baselines[test_name].status(run_name) != "pass":
         return "error", f"mutants: ERROR {label}: {row['test']} fails without the fault"
     if not ok:
         return "error", f"mutants: ERROR {label}: {message.splitlines()[0]}"
@@ -373,27 +374,52 @@ def run_mutant(root, build_root, row, baselines):
     return "error", f"mutants: ERROR {label}: {status} ({elapsed})"
 
 
-def run_baseline(root, build_root, test_name, run_names):
-    """Build one test on the unchanged tree and run the named runs; return their statuses."""
-    tests = [test for test in run_tests.discover(root) if test.name == test_name]
-    if not tests:
-        statuses = {name: f"test {test_name} not found" for name in run_names}
-    else:
-        build_dir = build_root / "mutants" / "baseline"
-        ok, message = run_tests.build(tests[0], build_dir, MUTANT_FLAGS)
-        statuses = {}
-        for name in run_names:
-            runs = [entry for entry in tests[0].runs if entry.name == name]
-            if not ok:
-                statuses[name] = message.splitlines()[0]
-            elif not runs:
-                statuses[name] = f"run {name} not found in {test_name}"
+class Baseline:
+    """The build of one test on the unchanged tree, and the status of each of its runs, each made once."""
+
+    def __init__(self, root, build_root, test_name):
+        self.root = root
+        self.test_name = test_name
+        self.build_dir = build_root / "mutants" / "baseline"
+        self.built = threading.Event()
+        self.problem = None
+        self.test = None
+        self.statuses = {}
+        self.run_locks = {}
+        self.lock = threading.Lock()
+
+    def build(self):
+        try:
+            tests = [test for test in run_tests.discover(self.root) if test.name == self.test_name]
+            if not tests:
+                self.problem = f"test {self.test_name} not found"
+                return
+            ok, message = run_tests.build(tests[0], self.build_dir, MUTANT_FLAGS)
+            if ok:
+                self.test = tests[0]
             else:
-                run_tests.run_one(runs[0], build_dir)
-                statuses[name] = runs[0].status
-    for name in run_names:
-        print(f"mutants: baseline {test_name}/{name}: {statuses[name]}", flush=True)
-    return statuses
+                self.problem = message.splitlines()[0]
+        finally:
+            self.built.set()
+
+    def status(self, run_name):
+        """Run one run on the baseline build the first time it is asked for, and return its status."""
+        self.built.wait()
+        with self.lock:
+            run_lock = self.run_locks.setdefault(run_name, threading.Lock())
+        with run_lock:
+            if run_name not in self.statuses:
+                runs = [entry for entry in self.test.runs if entry.name == run_name] if self.test else []
+                if self.problem:
+                    status = self.problem
+                elif not runs:
+                    status = f"run {run_name} not found in {self.test_name}"
+                else:
+                    run_tests.run_one(runs[0], self.build_dir)
+                    status = runs[0].status
+                self.statuses[run_name] = status
+                print(f"mutants: baseline {self.test_name}/{run_name}: {status}", flush=True)
+            return self.statuses[run_name]
 
 
 def run(arguments):
@@ -428,23 +454,23 @@ def run(arguments):
     start = time.monotonic()
     print(f"mutants: {len(rows)} rows, {jobs} at a time", flush=True)
 
-    # Build and run each test on the unchanged tree first, because a kill means nothing against a
-    # test that fails anyway. The faults build meanwhile and run once their baseline has passed
-    runs_of = {}
+    # Build each test on the unchanged tree first, because a kill means nothing against a test that
+    # fails anyway. The faults build meanwhile. The first fault built for a run runs that run on the
+    # baseline, so baseline runs share the workers instead of queuing behind one
+    baselines = {}
     for row in rows:
-        test_name, run_name = row["test"].split("/", 1)
-        runs_of.setdefault(test_name, [])
-        if run_name not in runs_of[test_name]:
-            runs_of[test_name].append(run_name)
+        test_name = row["test"].split("/", 1)[0]
+        baselines.setdefault(test_name, Baseline(root, build_root, test_name))
     counts = {"killed": 0, "survived": 0, "waived": 0, "error": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        baselines = {name: pool.submit(run_baseline, root, build_root, name, names)
-                     for name, names in runs_of.items()}
+        builds = [pool.submit(baseline.build) for baseline in baselines.values()]
         futures = [pool.submit(run_mutant, root, build_root, row, baselines) for row in rows]
         for future in concurrent.futures.as_completed(futures):
             outcome, message = future.result()
             counts[outcome] += 1
             print(message, flush=True)
+        for build in builds:
+            build.result()
 
     print(f"mutants: {counts['killed']} killed, {counts['survived'] + counts['waived']} survived"
           f" ({counts['waived']} waived), {counts['error']} errors in {time.monotonic() - start:.0f} s")
