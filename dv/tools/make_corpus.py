@@ -201,6 +201,12 @@ def cases():
     add(Case("ack_tcp_unknown_option", "accepted",
              pad(v4(tcp(options=[(253, b"\x12\x34\x56\x78")] + TS_OPTION))), bind="v4",
              seq="exact", ack="current", ts="current", note="experimental kind 253, skipped"))
+    add(Case("ack_tcp_options_40_bytes_nop_tail", "accepted",
+             pad(v4(tcp(options=TS_OPTION + [("NOP", None)] * 28))), bind="v4", seq="exact",
+             ack="current", ts="current", note="timestamp then NOPs up to the last option byte"))
+    add(Case("ack_tcp_options_40_bytes_timestamp_tail", "accepted",
+             pad(v4(tcp(options=[("NOP", None)] * 28 + TS_OPTION))), bind="v4", seq="exact",
+             ack="current", ts="current", note="timestamp ending on the last option byte"))
     add(Case("ack_vlan_ipv6", "accepted", pad(v6(tcp(sport=40002))), bind="v6", seq="exact",
              ack="current", ts="current", note="control case for the tagged IPv6 connection"))
     add(Case("ack_ipv6_hop_by_hop", "accepted",
