@@ -204,6 +204,10 @@ def cases():
     add(Case("ack_tcp_options_40_bytes_nop_tail", "accepted",
              pad(v4(tcp(options=TS_OPTION + [("NOP", None)] * 28))), bind="v4", seq="exact",
              ack="current", ts="current", note="timestamp then NOPs up to the last option byte"))
+    add(Case("ack_tcp_options_40_bytes_timestamp_first", "accepted",
+             pad(v4(tcp(options=[("Timestamp", (0, 0))] + [("NOP", None)] * 30))), bind="v4",
+             seq="exact", ack="current", ts="current",
+             note="timestamp in the first option byte, then NOPs up to the last"))
     add(Case("ack_tcp_options_40_bytes_timestamp_tail", "accepted",
              pad(v4(tcp(options=[("NOP", None)] * 28 + TS_OPTION))), bind="v4", seq="exact",
              ack="current", ts="current", note="timestamp ending on the last option byte"))
