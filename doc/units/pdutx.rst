@@ -274,8 +274,11 @@ model keeps a queue per connection, in which an append takes effect one cycle af
 clear drops the queue and any append of that cycle or the one before. Every release must be the model's
 head of the job's connection with its StatSN and a slot inside the acknowledged range. When a walk
 ends, the model's list must be empty or its head must lie outside the range, unless the connection was
-cleared during the walk. A run fails unless every job has been walked and at least one task has been
-released. The log gives the count of head port waits, tail forwards and disturbed walks.
+cleared during the walk. A release that is offered while ``done_ready`` is low must be offered again
+unchanged on the next cycle, unless a clear arrived in the cycle it was offered, because a clear may withdraw
+the release of its connection. A run fails unless every job has been walked and at least one task has been
+released. The log gives the count of head port waits, tail forwards, disturbed walks and releases held for
+ready.
 
 .. list-table::
    :header-rows: 1
