@@ -80,11 +80,30 @@ minutes for ``make lint test elab mutants`` without coverage on 8 cores.
        memory
      - under a minute
    * - ``make mutants``
-     - not measured
-     - unchanged by coverage, because mutant builds leave it out
+     - not run as a whole with every unit enabled. A top-level row took 15 to 28 minutes
+       (``python3 scripts/mutants.py run --jobs 2``, load average 30 to 50), nearly all of it in the build,
+       and two builds ran into the 2,400 s build limit at a load average near 50
+     - 20 to 25 minutes with every unit enabled at ``JOBS=8`` (below)
    * - ``make formal``
      - not measured
      - not known
+
+With every unit enabled, ``make mutants`` builds the top-level testbench 15 times (14 rows and the baseline)
+and unit testbenches 23 times (16 rows and 7 baselines). A top-level mutant build took 445 to 450 s of
+processor time, of which Verilator's conversion is about 30 s and the C++ compile the rest. Of the top-level
+runs that the table names, ``rw_v4_digests`` and ``rw_r2t_solicited`` took about 4 s of processor time and
+``corpus`` 18 s. ``random_digest_errors_erl0`` and ``reset_quiesce`` were not run. The top-level builds
+alone come to about 6,750 s of processor time, or 14 minutes on 8 free cores if they were perfectly packed.
+The estimate adds the unit rows and the tail of the last builds, each of which compiles in two streams. Mutant
+builds already leave out coverage and tracing. ``make mutants`` therefore cannot fit into the half hour that
+CI aims at together with ``make test``. Whether the whole CI run stays within 120 minutes depends on ``make
+test`` with coverage, which has not been timed as a whole.
+
+A mutant changes one module, and between the baseline build and the build of M17 only 2 of the 364 generated
+C++ files differed. Verilator groups the generated files into two fast and two slow compile units (``-j 2``),
+so such a change recompiles two of the four. Compiling each generated file on its own behind an object cache
+(``OBJCACHE=ccache``), with the baseline built before the faults, would recompile only the changed files.
+This has not been built or measured.
 
 Coverage slows the build of a top-level test from about 10 to about 14 minutes (``JOBS=2``, one build of
 ``multi`` with and one without coverage at the same time) and the runs ``multi/throughput_read`` and
@@ -279,10 +298,11 @@ never on a line drawn before, neither at its place nor where its code now stands
 run.
 
 ``python3 scripts/mutants.py run [--unit <unit>] [--jobs <n>] [<id> ...]`` builds each named test once on the
-unchanged tree and runs it. Meanwhile it copies the tree to ``build/mutants/<id>/tree`` for each row, applies
-the row (finding the line again if it has moved), and builds the test. A row's test runs once its baseline has
-passed. ``--jobs`` sets how many builds and runs go on at a time (default ``JOBS``, else 2), and ``make
-mutants`` passes ``JOBS`` on. A failing run, including a cycle-watchdog ``$fatal``, kills the fault. A passing run
+unchanged tree. Meanwhile it copies the tree to ``build/mutants/<id>/tree`` for each row, applies the row
+(finding the line again if it has moved), and builds the test. The first row built for a given run runs that
+run on the unchanged build, and every row of that run waits for the result. A row's test runs only once its
+baseline has passed. ``--jobs`` sets how many builds and runs go on at a time (default ``JOBS``, else 2), and
+``make mutants`` passes ``JOBS`` on. A failing run, including a cycle-watchdog ``$fatal``, kills the fault. A passing run
 means the fault survived. A build error, a wall-clock timeout, a baseline that fails or a line that is gone is
 an error. Mutant builds switch off Verilator's lint and style warnings, because a fault often leaves a signal
 unused.
@@ -290,7 +310,8 @@ unused.
 ``make mutants`` runs the rows of the units listed in ``dv/mutants/enabled.txt``, one unit per line, and fails
 on any error or unwaived survivor, and when no unit is enabled. A unit is added to that file when its own tests
 first pass. The units that have no unit testbench (rxparse, tcptx, pdutx, dma, erl, fw) name a top-level run as
-their catching test, so each of their mutants needs a build of the whole design. Five units are enabled
+the catching test of most of their rows, so each of those mutants needs a build of the whole design. M20 and
+M23 name the testbenches of the submodules that they change (``tcptx_macpack`` and ``pdutx_ack``). Five units are enabled
 (task, tcprx, timer, pdurx and ctx). The other six wait until their rows have been run through and every
 survivor has a killing test, as the known-issues list describes.
 
@@ -318,6 +339,14 @@ left since they were drawn:
    * - M10
      - caught by ``pdurx/seed2`` instead of ``pdurx/seed1``, whose login phase changed with request storage
        and no longer reaches the fault
+   * - M20
+     - caught by ``tcptx_macpack/steady`` instead of ``top/rw_v4_digests``, which it survived. The MAC stage
+       of ``cw_tcptx_mac`` zeroes every byte above the count of a chunk, and only the packer's own testbench
+       drives those bytes with random values
+   * - M23
+     - caught by ``pdutx_ack/seed2`` instead of ``top/rw_r2t_solicited``, which it survived. The fault withdraws
+       a release that waits for ``done_ready``, and the release list testbench now checks that such a release
+       is held
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
@@ -369,6 +398,8 @@ the waived fault is not proved equivalent. Each proof runs eqy with one job.
 
 On this version ``make mutant-proofs`` showed the control of M07 (row M09) different in the partition of
 ``event_where_q[9:8]`` and proved all 452 partitions of M07 equivalent. It failed M01, whose partitioning then
-ended in a Yosys segmentation fault, before ``cw_task_retain`` was kept as a black box. The M01 waiver rests on
-its written argument until the new setup has run.
+ended in a Yosys segmentation fault, before ``cw_task_retain`` was kept as a black box. With the black box, the
+partition step of M01's control (M02) finished and gave 9,439 partitions, of which one job proved 1,115
+equivalent in 51 minutes before the run was stopped, so the target has not yet passed M01. The M01 waiver
+rests on its written argument until the whole proof has run.
 

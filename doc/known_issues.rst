@@ -154,8 +154,9 @@ Not built yet
   wait bound and task's free list. The proofs of CmdSN order of commands leaving task, of dma's read return
   path and of an armed timer firing once at its slot are not built.
 - The mutants of rxparse, tcptx, pdutx, dma, erl and fw (rows M17 to M34) are not in ``make mutants``
-  (``dv/mutants/enabled.txt``), because their run has not been completed: of the rows run, M17, M20 and M23
-  survived and no waiver is left for them, and a row took 810 s to 3,352 s on a loaded machine.
+  (``dv/mutants/enabled.txt``). rxparse and tcptx each keep a survivor (M17 and M22) with no killing test, and
+  no waiver is left for them. The other four units have rows that have not been run on this version
+  (section Weaknesses, Implementation).
 
 Weaknesses
 ----------
@@ -395,26 +396,37 @@ Implementation
   context response ports drive the response RAMs directly.
 - The keepalive idle time is capped near 71 minutes by the 32-bit microsecond time base, and the base RTO near
   16.7 s by its 24-bit field.
-- Of the mutants M17 to M34 of the units without a unit testbench (rxparse, tcptx, pdutx, dma, erl, fw),
-  which ``make mutants`` does not run yet, M17 survived ``top/corpus`` and M18 was killed by it, M20
-  survived ``top/rw_v4_digests``, M23 survived ``top/rw_r2t_solicited`` and M26 was killed by
-  ``top/rw_v4_digests`` (``python3 scripts/mutants.py run`` by row). The other rows have no result.
-- M20 survives (``4'(lane) < in_count`` changed to ``<=`` in ``cw_tcptx_macpack.sv``), so the byte just past
-  the valid count of a beat is no longer zeroed. It has neither a killing test nor an eqy proof.
-- M23 survives (``end else if (job_pop)`` tied to ``1'b1`` in ``cw_pdutx_ack.sv``). It has neither a killing
-  test nor an eqy proof.
-- M17 survives (``second >= walk_len_q`` changed to ``second > walk_len_q`` in ``cw_rxparse_options.sv``). It
-  is probably equivalent, because the walk only reaches the position at the end of the options through
-  ``succ_q``, which skips NOPs, and an option kind at that position is marked bad or end of list. It has
-  neither a killing test nor an eqy proof, and it cannot be waived, because M01 and M07 hold the two waivers.
+- Of the mutants M17 to M34, run one row at a time with ``python3 scripts/mutants.py run --jobs 2`` on this
+  version, M19, M21 and M24 were killed by their top-level runs, M20 by ``tcptx_macpack/steady`` and M23 by
+  ``pdutx_ack/seed2``. M17 and M22 survived. The builds of M27 and M28 ran into the 2,400 s build limit at a
+  load average near 50, which counts as an error. M18, M26 and M30 to M34 have not been run on this version
+  (M18 and M26 were killed on an earlier one). A top-level row took 15 to 28 minutes on a machine with a
+  load average of 30 to 50, nearly all of it in the build.
+- M17 survives ``top/corpus`` (``second >= walk_len_q`` changed to ``second > walk_len_q`` in
+  ``cw_rxparse_options.sv``), also with the three corpus cases whose options fill all 40 bytes. While the
+  walk stays inside the options, the fault only adds one cycle to a walk that ends on a NOP just past the
+  options. A walk that ends exactly at byte 40 reads ``eol_walk_q``, ``bad_walk_q`` and ``succ_q`` one place
+  past their ends. The mutant build passed ``top/corpus`` with four Verilator seeds on the first two of these
+  cases and with two seeds on all three, so those reads did not change the result in simulation. It has neither a killing test nor an eqy proof, and it
+  cannot be waived, because M01 and M07 hold the two waivers.
+- M22 survives ``top/rw_v4_digests`` (``depart.sent = !suppress`` inverted in ``cw_tcptx_mac.sv``), which sent
+  the same 106 frames with and without it. The fault reports every frame that leaves as not sent and every
+  suppressed pure ACK as sent, so the scheduler records the ACK number and window of the wrong frames. A check
+  of the rule that a pure ACK leaves only while one is owed (specification, section Ordering rules) would
+  catch it, for example one that fails on a pure ACK repeating the ACK number and window of the connection's
+  previous segment when no out-of-order, duplicate, unacceptable or keepalive-probe segment arrived in
+  between. That check is not built.
 - M33 and M34 stand on lines whose code appears twice in their files, so they cannot be found again if their
   lines move.
-- ``make mutant-proofs`` now lets the control fault lie in any module below the proved one, and the M01
-  configuration keeps ``cw_task_retain`` as a black box, because eqy's partitioning of the whole task engine
-  ended in a Yosys segmentation fault after 13 minutes. ``make mutant-proofs`` on this version showed the
-  control of M07 (M09) different in 1 of 452 partitions and then proved all 452 partitions of M07 equivalent,
-  in 130 minutes in all, but failed M01 on that segmentation fault. The run of the new M01 setup had not
-  finished when this version was written, so the M01 waiver still rests on its written argument.
+- ``make mutant-proofs`` lets the control fault lie in any module below the proved one, so M02 in
+  ``cw_task_update.sv`` serves as the control of M01. On this version the partition step of M01's control
+  finished without the Yosys segmentation fault (with ``cw_task_retain`` kept as a black box) and split the
+  task engine into 9,439 partitions. With one job it proved 1,115 partitions of the control equivalent in 51 minutes and showed none different,
+  then worked on the partition ``cw_task_engine.next`` for more than 50 minutes until it was stopped. At
+  about 3 s a partition the control alone needs about 7 hours, so the target did not finish and M01 was not
+  proved. The M01 waiver still rests on its written argument.
+  eqy also warns that it cannot find ``clearing_q`` and ``clear_index_q``, the registers that the
+  configuration leaves out of the match, so that part of the setup has not taken effect.
 - ``make formal`` has no proof yet of the CmdSN order of commands leaving task, of the ownership of dma's read
   return slots and output space, of nothing lost in dma's read return path, or of an armed timer firing once at
   its slot. The free list proof reads a reduced package of 8 entries and assumes that entries are released only

@@ -229,7 +229,9 @@ block sends. The counter that the case names must move by exactly one and every 
 ``firmware`` case must reach the firmware ring, and no other case may. An ``ack`` or ``challenge_ack`` case must
 be answered with a pure ACK that carries the connection's current SEQ and ACK, and every other case must get no
 answer at all. No case may raise a connection event. Every mismatch is listed before the run fails. The corpus
-frames are malformed on purpose, so this run skips the capture check.
+frames are malformed on purpose, so this run skips the capture check. Three accepted cases fill the whole 40-byte
+option space with a timestamp and NOPs (the timestamp in the first byte, in the third byte, and in the last
+ten bytes), so the option walk ends exactly at the end of the options.
 
 The latency figures follow the specification's definitions. The first runs from the MAC receive beat that ends
 the frame of the Command PDU to the AW handshake of the doorbell write. The second runs from the cycle in which
@@ -1374,6 +1376,76 @@ with a pointer that never moves and ``fifo/flops_depth4`` with a pointer that wr
 assertion. ``free_list`` with a load that stops at index 3 and ``fifo/ram_depth4`` with the bypass word written
 to the wrong output register ended with an undecided induction, because the base case of depth 2 or 3 is too
 short to reach the fault.
+
+Mutation check
+--------------
+
+``make mutants`` applies each row of the mutant table to a copy of the RTL and runs the row's test against it
+(see the build document, section Mutants). The table gives the rows of rxparse, tcptx, pdutx and dma that
+were run on this version with ``python3 scripts/mutants.py run --jobs 2 <id>``, two rows at a time. Each
+top-level row builds the whole testbench, so its time is mostly build time on a machine with a load average
+of 30 to 50. M19 reused a build of the same tree from a run that had been stopped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Unit
+     - Test
+     - Result
+     - Time
+   * - M17
+     - rxparse
+     - ``top/corpus``
+     - survived
+     - 918 s
+   * - M19
+     - rxparse
+     - ``top/corpus``
+     - killed
+     - 176 s, build reused
+   * - M20
+     - tcptx
+     - ``tcptx_macpack/steady``
+     - killed
+     - 30 s
+   * - M21
+     - tcptx
+     - ``top/rw_v4_digests``
+     - killed
+     - 958 s
+   * - M22
+     - tcptx
+     - ``top/rw_v4_digests``
+     - survived
+     - 1,641 s
+   * - M23
+     - pdutx
+     - ``pdutx_ack/seed2``
+     - killed
+     - 38 s
+   * - M24
+     - pdutx
+     - ``top/rw_r2t_solicited``
+     - killed
+     - 1,680 s
+   * - M27
+     - dma
+     - ``top/rw_v4_digests``
+     - error, the build ran into the 2,400 s limit
+     - 2,400 s
+   * - M28
+     - dma
+     - ``top/rw_v4_digests``
+     - error, the build ran into the 2,400 s limit
+     - 2,400 s
+
+M18, M26 and M30 to M34 have not been run on this version.
+
+M20 and M23 had survived their top-level runs. M20 leaves the byte just above the count of a chunk in the MAC
+packer, which the MAC stage always drives with zero, so only ``tcptx_macpack`` sees it. M23 withdraws a release
+that waits for ``done_ready``, which ``pdutx_ack`` now fails. M17 and M22 survive, as the known-issues list
+describes.
 
 Coverage of the design review
 -----------------------------
