@@ -399,7 +399,8 @@ the waived fault is not proved equivalent. Each proof runs eqy with one job.
 On this version ``make mutant-proofs`` showed the control of M07 (row M09) different in the partition of
 ``event_where_q[9:8]`` and proved all 452 partitions of M07 equivalent. It failed M01, whose partitioning then
 ended in a Yosys segmentation fault, before ``cw_task_retain`` was kept as a black box. With the black box, the
-partition step of M01's control (M02) finished and gave 9,439 partitions, of which one job proved 1,115
-equivalent in 51 minutes before the run was stopped, so the target has not yet passed M01. The M01 waiver
+partition step of M01's control (M02) finished and gave 9,439 partitions. One job proved 1,115 of them
+equivalent in 51 minutes, and then the trace replay of the one partition that ``abc pdr`` found different
+ended in a broken pipe, so the target failed M01 for want of a counterexample. The M01 waiver
 rests on its written argument until the whole proof has run.
 

@@ -421,10 +421,13 @@ Implementation
 - ``make mutant-proofs`` lets the control fault lie in any module below the proved one, so M02 in
   ``cw_task_update.sv`` serves as the control of M01. On this version the partition step of M01's control
   finished without the Yosys segmentation fault (with ``cw_task_retain`` kept as a black box) and split the
-  task engine into 9,439 partitions. With one job it proved 1,115 partitions of the control equivalent in 51 minutes and showed none different,
-  then worked on the partition ``cw_task_engine.next`` for more than 50 minutes until it was stopped. At
-  about 3 s a partition the control alone needs about 7 hours, so the target did not finish and M01 was not
-  proved. The M01 waiver still rests on its written argument.
+  task engine into 9,439 partitions. With one job it proved 1,115 partitions of the control equivalent in 51 minutes. On the partition
+  ``cw_task_engine.next``, which holds the line of M02, ``abc pdr`` found the outputs different in frame 0,
+  but the replay of that trace in ``yosys-smtbmc`` with Yices ended after 33 minutes in a broken pipe, so eqy
+  stopped with an error and no counterexample. The target therefore failed M01 (``control M02: eqy returned 1
+  without a counterexample``) and was stopped during M07. At about 3 s a partition the whole control would
+  take about 7 hours, and M01 itself has not been proved. The M01 waiver still rests on its written
+  argument.
   eqy also warns that it cannot find ``clearing_q`` and ``clear_index_q``, the registers that the
   configuration leaves out of the match, so that part of the setup has not taken effect.
 - ``make formal`` has no proof yet of the CmdSN order of commands leaving task, of the ownership of dma's read
