@@ -3,7 +3,8 @@
 module cw_timer_checker
   import cw_pkg::*;
 #(
-    parameter int unsigned TimerCount = 4 * ConnCount
+    parameter int unsigned TimerCount = 4 * ConnCount,
+    parameter int unsigned TimerWidth = $clog2(TimerCount)
 ) (
     input logic                           clk,
     input logic                           rst_n,
@@ -12,10 +13,12 @@ module cw_timer_checker
     input logic                           rx_ready,
     input logic                           rx_arm,
     input time_us_t                       rx_delay,
+    input logic          [TimerWidth-1:0] rx_timer,
     input logic                           tx_valid,
     input logic                           tx_ready,
     input logic                           tx_arm,
     input time_us_t                       tx_delay,
+    input logic          [TimerWidth-1:0] tx_timer,
     input logic                           expiry_valid,
     input logic                           expiry_ready,
     input timer_expiry_t                  expiry_data,
@@ -29,6 +32,53 @@ module cw_timer_checker
 );
 
   localparam time_us_t DelayLimitUs = time_us_t'(1 << 30);
+  localparam time_us_t MaxDelayUs = DelayLimitUs - 1;
+
+  // Follow the last command of each timer, tcptx after tcprx in one cycle
+  logic     [TimerCount-1:0] expect_armed_q;
+  time_us_t                  expect_deadline_q[TimerCount];
+  logic                      rx_take;
+  logic                      tx_take;
+  logic                      fired;
+  logic     [TimerWidth-1:0] fired_timer;
+
+  assign rx_take = rx_valid && rx_ready;
+  assign tx_take = tx_valid && tx_ready;
+  assign fired = expiry_valid && expiry_ready;
+  assign fired_timer = {expiry_data.conn, expiry_data.kind};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expect_armed_q <= '0;
+    end else begin
+      if (fired) begin
+        expect_armed_q[fired_timer] <= 1'b0;
+      end
+      if (rx_take) begin
+        expect_armed_q[rx_timer] <= rx_arm;
+        expect_deadline_q[rx_timer] <= now_us + (rx_delay > MaxDelayUs ? MaxDelayUs : rx_delay);
+      end
+      if (tx_take) begin
+        expect_armed_q[tx_timer] <= tx_arm;
+        expect_deadline_q[tx_timer] <= now_us + (tx_delay > MaxDelayUs ? MaxDelayUs : tx_delay);
+      end
+    end
+  end
+
+  // Check that only an armed timer fires, once per arm, and never before its deadline
+  assert property (@(posedge clk) disable iff (!rst_n) fired |-> expect_armed_q[fired_timer])
+  else $error("cw_timer: timer %0d fired while not armed", fired_timer);
+
+  assert property (@(posedge clk) disable iff (!rst_n) fired |-> seq_le(
+      expect_deadline_q[fired_timer], now_us
+  ))
+  else
+    $error(
+        "cw_timer: timer %0d fired at %0d before its deadline %0d",
+        fired_timer,
+        now_us,
+        expect_deadline_q[fired_timer]
+    );
 
   // Check the expiry handshake
   assert property (@(posedge clk) disable iff (!rst_n) expiry_valid && !expiry_ready |=>
@@ -93,10 +143,12 @@ bind cw_timer cw_timer_checker #(
     .rx_ready    (tcprx_cmd.ready),
     .rx_arm      (tcprx_cmd.data.arm),
     .rx_delay    (tcprx_cmd.data.delay_us),
+    .rx_timer    ({tcprx_cmd.data.conn, tcprx_cmd.data.kind}),
     .tx_valid    (tcptx_cmd.valid),
     .tx_ready    (tcptx_cmd.ready),
     .tx_arm      (tcptx_cmd.data.arm),
     .tx_delay    (tcptx_cmd.data.delay_us),
+    .tx_timer    ({tcptx_cmd.data.conn, tcptx_cmd.data.kind}),
     .expiry_valid(expiry.valid),
     .expiry_ready(expiry.ready),
     .expiry_data (expiry.data),
