@@ -1,0 +1,38 @@
+// Narrow RAM for the read return proof
+
+module cw_sram_1r1w #(
+    parameter int Depth = 64,
+    parameter int Width = 64,
+    parameter bit Macro = 1'b0
+) (
+    input  logic                     clk,
+    input  logic                     write_enable,
+    input  logic [$clog2(Depth)-1:0] write_address,
+    input  logic [        Width-1:0] write_data,
+    input  logic                     read_enable,
+    input  logic [$clog2(Depth)-1:0] read_address,
+    output logic [        Width-1:0] read_data
+);
+
+  // Store only the error flag and the low data bits that carry the beat's identity
+  localparam int KeptBits = 5;
+
+  logic [KeptBits-1:0] memory [Depth];
+  logic [KeptBits-1:0] kept_q;
+
+  // Read before write, as the simulation view of the wrapper does
+  always_ff @(posedge clk) begin
+    if (write_enable) begin
+      memory[write_address] <= write_data[KeptBits-1:0];
+    end
+    if (read_enable) begin
+      kept_q <= memory[read_address];
+    end
+  end
+
+  assign read_data = Width'(kept_q);
+
+  logic unused;
+  assign unused = ^{Macro, write_data[Width-1:KeptBits]};
+
+endmodule
