@@ -24,7 +24,8 @@ module cw_dma_read_client_checker
 );
 
   localparam int BeatCount = 1 << BurstLenWidth;
-  localparam int QueueDepth = 2 * (ReadSlots + ReadOutputDepth);
+  // Round the queue up to a power of two, so its pointers wrap with it
+  localparam int QueueDepth = 1 << $clog2(2 * (ReadSlots + ReadOutputDepth));
   localparam int QueueWidth = $clog2(QueueDepth);
 
   typedef struct packed {
