@@ -151,8 +151,9 @@ Not built yet
   entry is 128 bytes, but pdutx does not copy the rejected header after the Reject's slot (design review
   row 26).
 - ``make formal`` proves the library FIFO (no word lost, duplicated or reordered), the arbiter's grant and
-  wait bound and task's free list. The proofs of CmdSN order of commands leaving task, of dma's read return
-  path and of an armed timer firing once at its slot are not built.
+  wait bound and task's free list without a bound. The CmdSN order of commands leaving task's session
+  window, dma's read return path and the timer's expiries are checked only by bounded model checks (depths 12,
+  11 and 12), and none of them shows that an armed timer fires at all or that it fires from its wheel slot.
 - The mutants of rxparse, tcptx, pdutx, dma, erl and fw (rows M17 to M34) are not in ``make mutants``
   (``dv/mutants/enabled.txt``), because their run has not been completed: of the rows run, M17, M20 and M23
   survived and no waiver is left for them, and a row took 810 s to 3,352 s on a loaded machine.
@@ -415,14 +416,21 @@ Implementation
   control of M07 (M09) different in 1 of 452 partitions and then proved all 452 partitions of M07 equivalent,
   in 130 minutes in all, but failed M01 on that segmentation fault. The run of the new M01 setup had not
   finished when this version was written, so the M01 waiver still rests on its written argument.
-- ``make formal`` has no proof yet of the CmdSN order of commands leaving task, of the ownership of dma's read
-  return slots and output space, of nothing lost in dma's read return path, or of an armed timer firing once at
-  its slot. The free list proof reads a reduced package of 8 entries and assumes that entries are released only
-  while in use and taken only after the load, which ``cw_task_free_list_checker`` checks in simulation.
+- The bounded checks of the session window, the read return path and the timer are no proofs beyond their
+  depths. The session window check runs one session with ``SESS_COMMIT`` and ``SESS_GO`` events only, the
+  read return check runs 2 slots of bursts of up to 2 beats behind a pass-through splitter, and the timer
+  check cannot reach a timer that fires from a wheel slot within its 12 cycles. An unbounded ``abc pdr`` run
+  of the read return path with 4 slots gave no result in 7 minutes.
+- The free list proof reads a reduced package of 8 entries and assumes that entries are released only while
+  in use and taken only after the load, which ``cw_task_free_list_checker`` checks in simulation.
 - The FIFO proof of the RAM form replaces ``cw_sram_1r1w`` with a model that keeps 2 bits a word and ties the
   other 1023 bits of every word to zero, so a fault that mixes up only the high bits of a word is not covered.
 - ``make formal`` took 583 s with two jobs on a machine with a load average above 50, above the 5 minutes it
   aims at, although its proofs used only 46 s of processor time.
+- In the one ``make formal JOBS=2`` run with the three bounded checks, on a machine with no free memory, both
+  ``dma_read`` tasks gave no result within the 900 s of ``FORMAL_TIMEOUT``, so the target failed. The
+  ``cmdsn`` tasks took 365 s and 364 s. Run alone, ``dma_read/cover`` passed in 15 s and ``dma_read/bmc``
+  reached its depth in about a minute.
 - The new checks of ``cw_fifo_checker`` (reference queue) and ``cw_task_free_list_checker`` were run in
   ``cw_fifo``, ``task`` and the five top-level runs of the mutant baseline (``top/corpus``,
   ``top/rw_v4_digests``, ``top/rw_r2t_solicited``, ``top/random_digest_errors_erl0``, ``top/reset_quiesce``),

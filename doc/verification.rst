@@ -1305,13 +1305,21 @@ unit tests reach and are not the target's figures. In the same data the cover po
 Formal proofs
 -------------
 
-``make formal`` proves properties of the library cells and of task's free list with SymbiYosys (see the build
-document, section Formal proofs). Each proof has a harness in ``dv/formal/<proof>/`` that instantiates the
-unit at a small size, holds reset in the first cycle and drives every other input freely, unless an assumption
-below says otherwise. Yosys's ``read_slang`` accepts only immediate assertions or a clocked ``assert property``
-of one expression, so the harnesses state their properties as immediate assertions. The same properties are
-concurrent assertions in the bound checkers, which run in every simulation that includes the unit:
-``cw_fifo_checker``, ``cw_arbiter_checker`` and ``cw_task_free_list_checker``.
+``make formal`` proves properties of the library cells, of task's free list and session window, of dma's read
+return path and of the timer wheel with SymbiYosys (see the build document, section Formal proofs). Each proof
+has a harness in ``dv/formal/<proof>/`` that instantiates the unit at a small size, holds reset in the first
+cycle and drives every other input freely, unless an assumption below says otherwise. Yosys's ``read_slang``
+accepts only immediate assertions or a clocked ``assert property`` of one expression, so the harnesses state
+their properties as immediate assertions. The same properties are concurrent assertions in the bound checkers,
+which run in every simulation that includes the unit: ``cw_fifo_checker``, ``cw_arbiter_checker``,
+``cw_task_free_list_checker``, ``cw_task_window_checker``, ``cw_dma_read_client_checker`` and
+``cw_timer_checker``.
+
+The proofs of the library cells and of the free list are unbounded. The checks of the session window, the read
+return path and the timer are bounded. They show that no trace of up to the stated number of cycles from reset
+breaks a property, and say nothing about longer traces. An unbounded proof of the read return path with 4 slots
+was tried with ``abc pdr``, which gave no result in more than 7 minutes. Unbounded proofs of these units would
+need helper assertions on their state, as the free list proof has.
 
 .. list-table::
    :header-rows: 1
@@ -1350,6 +1358,37 @@ concurrent assertions in the bound checkers, which run in every simulation that 
        once the list is loaded the free and the used entries add up to the entry count
      - ``smtbmc`` with Yices, k-induction of depth 3, unbounded
      - 45 s
+   * - ``cmdsn/bmc``, ``cmdsn/cover``
+     - ``cw_task_window`` with ``cw_task_pick`` and its RAMs, reduced size (``CW_SIZE_REDUCED``, 32 tasks,
+       4 sessions), one session
+     - Every ``ENG_DELIVER`` request carries the task of the session's next CmdSN, counted from the session's
+       ``initial_cmd_sn``, and every request that submits a task (``ENG_SUBMIT``, or ``ENG_DELIVER`` with
+       ``submit``) carries the task of the next CmdSN to submit. Such a task must be one the harness saw
+       allocated and not yet submitted. The cover task reaches a delivery, an ``ENG_SUBMIT`` and a second
+       submission.
+     - ``smtbmc`` with Bitwuzla, bounded, depth 12. Cover with the same engine, depth 20
+     - 365 s and 364 s
+   * - ``dma_read/bmc``, ``dma_read/cover``
+     - ``cw_dma_read_client`` with 2 slots of bursts of up to 2 beats (reduced ``cw_dma_pkg``) and its
+       4-word output FIFO
+     - A new burst takes only an AXI ID that has no burst open and no retry waiting, and a retry reissues only
+       an ID that waits for one. The harness numbers each allocation and puts its slot, the allocation's
+       parity and the beat index into the low data bits of every R beat, so every beat returned must carry
+       the identity of the oldest burst still open and the next beat index, with its tag and ``last``. No
+       beat is therefore lost, duplicated, reordered or taken from a slot that was reused too early. The unit
+       stays busy while a burst is open. The cover task reaches a full burst, a retried burst and a reused
+       slot.
+     - ``abc bmc3``, bounded, depth 11. Cover with ``smtbmc`` and Bitwuzla, depth 20
+     - no result within 900 s in ``make formal`` (see below), 15 s for the cover task alone
+   * - ``timer``
+     - ``cw_timer`` with its time base, reduced size (8 connections, 32 timers), the wheel at its full 3 levels
+       of 256 slots
+     - For one timer chosen freely, an expiry comes only while the last command to reach it armed it and it
+       has not fired since, and never before that command's time plus its delay. A timer therefore fires at
+       most once per arm, not after a cancel and not at the deadline of an arm that a later command
+       replaced.
+     - ``abc bmc3``, bounded, depth 12
+     - not measured in ``make formal`` (see below)
 
 The free list proof reads a reduced ``cw_pkg`` that declares only ``TaskCount`` (8), ``TaskWidth`` and
 ``task_t``, because the real package fixes 256 entries. The harness releases only entries in use, never the
@@ -1363,6 +1402,35 @@ its read pointer plus its count, the FIFO's count is the sum of the RAM's count,
 the read in flight, at most two words are in the output stage or in flight, and every word in the output stage,
 in the RAM read register and in the RAM equals the reference queue's word at its place.
 
+The session window check replaces ``cw_task_itt`` with a model that answers from the low bits of the header's
+ITT, because the table only steers the verdict and the lookup. It ties the header session to 0 and its TSIH to 0, so the session starts once, and caps
+the window at the ring's 64 slots, as the header stage does. The engine's events are limited to
+``SESS_COMMIT`` for a slot the harness saw allocated and not yet committed, and ``SESS_GO`` for a slot
+delivered and not yet let go. Free entries are only ones the harness does not hold. ``RELEASE``, ``FREE`` and
+retain events, Data-Out and SNACK headers and a second session are not exercised by the check.
+``cw_task_window_checker`` checks the same order for every session and every event in simulation.
+
+The read return check replaces ``cw_dma_splitter`` with a pass-through that offers each harness request as
+one burst, with the address and connection at zero and a 2-bit tag, and replaces ``cw_sram_1r1w`` with a model
+that keeps the low 5 bits of each beat (``cw_sram_1r1w_narrow.sv``). R beats come only on an open ID, each
+burst brings exactly its length plus one beats with ``last`` on the final one, the arbiter takes a burst only
+while ``ar_valid`` is high, and a report is taken only while one is offered. ``cw_dma_read_client_checker``
+compares the full data of every beat at the real size in simulation.
+
+The timer check keeps the clock rate fixed after reset and the producers' delays below 2\ :sup:`30` µs, as
+``cw_timer_checker`` checks. A bound of 12 cycles does not reach a timer that is placed in a wheel slot and
+then fires from it. Going by the engine's states, that takes at least 16 cycles after its command is taken.
+The check therefore covers the command path, the cancel and re-arm races with the expiry register and a timer
+that is due when it is placed. A timer that fires from a slot is held to the same rules only by
+``cw_timer_checker`` in simulation, and no check shows that an armed timer fires at all.
+
+The times of ``cmdsn`` and ``dma_read`` come from one ``make formal JOBS=2`` run in which the machine had no free
+memory left. Both ``dma_read`` tasks ran out of ``FORMAL_TIMEOUT`` in that run before their model was prepared,
+so the target failed. Run alone earlier, ``dma_read/cover`` passed in 15 s, and a ``dma_read`` run of depth 16
+had finished the 11 steps of ``dma_read/bmc`` after 62 s, on the same machine at a load average near 40. A
+``timer`` run of depth 15 had finished its first 12 steps after 437 s, of which about 5 minutes went to
+building its model.
+
 The run times are wall-clock times of one ``make formal JOBS=2`` run on a shared machine whose load average
 was above 50 on 8 cores. That run took 583 s, for which ``time`` reported 46 s of user time, and
 ``fifo/ram_depth4`` still failed its induction in it. Its time is that of a run of the proof alone after its
@@ -1374,6 +1442,50 @@ with a pointer that never moves and ``fifo/flops_depth4`` with a pointer that wr
 assertion. ``free_list`` with a load that stops at index 3 and ``fifo/ram_depth4`` with the bypass word written
 to the wrong output register ended with an undecided induction, because the base case of depth 2 or 3 is too
 short to reach the fault.
+
+The three bounded checks were run in the same way against planted faults, each in a copy of the RTL. Every
+run but one failed an assertion:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Planted fault
+     - Failed assertion
+     - Step
+   * - ``dma_read/bmc``
+     - a burst is offered while its slot is still busy (``ar_valid`` without ``!slot_busy_q[allocate_q]``)
+     - an ID handed out while in use
+     - 3
+   * - ``dma_read/bmc``
+     - a burst ends one beat early at the output (``head_end`` at ``head_len - 1``)
+     - an ID handed out while in use, because the slot was freed with a beat still to come
+     - 5
+   * - ``dma_read/bmc``
+     - the output beat index never advances inside a burst
+     - a returned beat with the wrong identity
+     - 6
+   * - ``timer``
+     - a command no longer clears a pending expiry of its timer
+     - an expiry of a timer that is not armed
+     - 6
+   * - ``timer``
+     - a timer counts as due one microsecond before its deadline (``op_delta_q <= 1``)
+     - an expiry before the deadline
+     - 6
+   * - ``cmdsn/bmc``
+     - the ring delivers from the slot after ``exp`` (``deliver_slot`` plus 1)
+     - a delivered task with the wrong CmdSN
+     - 8
+   * - ``cmdsn/bmc``
+     - the ring submits from the slot after the oldest delivered one (``submit_slot`` plus 1)
+     - none, the check passed at depth 12
+     - none
+
+The submit fault shows only once a session holds two delivered commands that wait for their data and the
+younger one is let go first. Going by the window's steps, that needs more than 12 cycles from reset, so
+``cmdsn/bmc`` cannot catch it at its depth. ``cw_task_window_checker`` checks the same order in simulation but
+was not run against this fault.
 
 Coverage of the design review
 -----------------------------
