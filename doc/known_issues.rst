@@ -427,10 +427,10 @@ Implementation
   other 1023 bits of every word to zero, so a fault that mixes up only the high bits of a word is not covered.
 - ``make formal`` took 583 s with two jobs on a machine with a load average above 50, above the 5 minutes it
   aims at, although its proofs used only 46 s of processor time.
-- In the one ``make formal JOBS=2`` run with the three bounded checks, on a machine with no free memory, both
-  ``dma_read`` tasks gave no result within the 900 s of ``FORMAL_TIMEOUT``, so the target failed. The
-  ``cmdsn`` tasks took 365 s and 364 s. Run alone, ``dma_read/cover`` passed in 15 s and ``dma_read/bmc``
-  reached its depth in about a minute.
+- In the one ``make formal JOBS=2`` run with the three bounded checks (1,913 s, on a machine with no free
+  memory), both ``dma_read`` tasks gave no result within the 900 s of ``FORMAL_TIMEOUT``, so the target
+  failed. Run alone just after it, ``dma_read`` passed both tasks in 18 s. The ``cmdsn`` tasks took 365 s and
+  364 s, and CmdSN order is the slowest of the new checks.
 - The new checks of ``cw_fifo_checker`` (reference queue) and ``cw_task_free_list_checker`` were run in
   ``cw_fifo``, ``task`` and the five top-level runs of the mutant baseline (``top/corpus``,
   ``top/rw_v4_digests``, ``top/rw_r2t_solicited``, ``top/random_digest_errors_erl0``, ``top/reset_quiesce``),

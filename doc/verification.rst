@@ -1379,7 +1379,7 @@ need helper assertions on their state, as the free list proof has.
        stays busy while a burst is open. The cover task reaches a full burst, a retried burst and a reused
        slot.
      - ``abc bmc3``, bounded, depth 11. Cover with ``smtbmc`` and Bitwuzla, depth 20
-     - no result within 900 s in ``make formal`` (see below), 15 s for the cover task alone
+     - 17 s and 6 s, run alone (see below)
    * - ``timer``
      - ``cw_timer`` with its time base, reduced size (8 connections, 32 timers), the wheel at its full 3 levels
        of 256 slots
@@ -1388,7 +1388,7 @@ need helper assertions on their state, as the free list proof has.
        most once per arm, not after a cancel and not at the deadline of an arm that a later command
        replaced.
      - ``abc bmc3``, bounded, depth 12
-     - not measured in ``make formal`` (see below)
+     - 79 s
 
 The free list proof reads a reduced ``cw_pkg`` that declares only ``TaskCount`` (8), ``TaskWidth`` and
 ``task_t``, because the real package fixes 256 entries. The harness releases only entries in use, never the
@@ -1424,12 +1424,11 @@ The check therefore covers the command path, the cancel and re-arm races with th
 that is due when it is placed. A timer that fires from a slot is held to the same rules only by
 ``cw_timer_checker`` in simulation, and no check shows that an armed timer fires at all.
 
-The times of ``cmdsn`` and ``dma_read`` come from one ``make formal JOBS=2`` run in which the machine had no free
-memory left. Both ``dma_read`` tasks ran out of ``FORMAL_TIMEOUT`` in that run before their model was prepared,
-so the target failed. Run alone earlier, ``dma_read/cover`` passed in 15 s, and a ``dma_read`` run of depth 16
-had finished the 11 steps of ``dma_read/bmc`` after 62 s, on the same machine at a load average near 40. A
-``timer`` run of depth 15 had finished its first 12 steps after 437 s, of which about 5 minutes went to
-building its model.
+The times of ``cmdsn`` and ``timer`` come from one ``make formal JOBS=2`` run of 1,913 s on a machine with no
+free memory left. Both ``dma_read`` tasks ran out of ``FORMAL_TIMEOUT`` in that run before their model was
+prepared, so the target failed with 9 proofs passed and 2 failed. ``python3 scripts/formal.py dma_read`` run
+just after it passed both tasks in 18 s. The same run gave 446 s, 462 s and 197 s for the three FIFO proofs,
+3 s and 2 s for the arbiter and 64 s for the free list.
 
 The run times are wall-clock times of one ``make formal JOBS=2`` run on a shared machine whose load average
 was above 50 on 8 cores. That run took 583 s, for which ``time`` reported 46 s of user time, and
