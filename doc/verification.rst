@@ -1428,10 +1428,10 @@ The times of ``cmdsn`` and ``timer`` come from one ``make formal JOBS=2`` run of
 free memory left. Both ``dma_read`` tasks ran out of ``FORMAL_TIMEOUT`` in that run before their model was
 prepared, so the target failed with 9 proofs passed and 2 failed. ``python3 scripts/formal.py dma_read`` run
 just after it passed both tasks in 18 s. The same run gave 446 s, 462 s and 197 s for the three FIFO proofs,
-3 s and 2 s for the arbiter and 64 s for the free list.
+2 s and 3 s for the arbiter and 64 s for the free list.
 
-The run times are wall-clock times of one ``make formal JOBS=2`` run on a shared machine whose load average
-was above 50 on 8 cores. That run took 583 s, for which ``time`` reported 46 s of user time, and
+The table's run times of the library cells and the free list are wall-clock times of an earlier
+``make formal JOBS=2`` run on a shared machine whose load average was above 50 on 8 cores. That run took 583 s, for which ``time`` reported 46 s of user time, and
 ``fifo/ram_depth4`` still failed its induction in it. Its time is that of a run of the proof alone after its
 last helper assertion was added. At a load average near 11 the two ``abc pdr`` proofs of the FIFO took 18 s and
 38 s.
