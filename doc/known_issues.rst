@@ -435,7 +435,7 @@ Implementation
   ``top/rw_v4_digests`` and ``multi/throughput_read`` on a beat's data, because its queue of 24 bursts had
   5-bit pointers. The corrected checker (32 bursts) was not run, because the top-level builds timed out on the
   loaded machine. The new assertions of ``cw_timer_checker`` and ``cw_task_window_checker`` passed the
-  ``timer`` and ``task`` unit tests without coverage. They have not run in the top-level tests, and
+  ``timer`` and ``task`` unit tests with and without coverage. They have not run in the top-level tests, and
   ``cw_task_window_checker`` was not run against a planted fault.
 - The new checks of ``cw_fifo_checker`` (reference queue) and ``cw_task_free_list_checker`` were run in
   ``cw_fifo``, ``task`` and the five top-level runs of the mutant baseline (``top/corpus``,
