@@ -431,10 +431,10 @@ Implementation
   memory), both ``dma_read`` tasks gave no result within the 900 s of ``FORMAL_TIMEOUT``, so the target
   failed. Run alone just after it, ``dma_read`` passed both tasks in 18 s. The ``cmdsn`` tasks took 365 s and
   364 s, and CmdSN order is the slowest of the new checks.
-- ``cw_dma_read_client_checker`` has not yet been run to the end of a simulation. Its first version failed
-  ``top/rw_v4_digests`` and ``multi/throughput_read`` on a beat's data, because its queue of 24 bursts had
-  5-bit pointers. The corrected checker (32 bursts) was not run, because the top-level builds timed out on the
-  loaded machine. The new assertions of ``cw_timer_checker`` and ``cw_task_window_checker`` passed the
+- ``cw_dma_read_client_checker`` has passed only ``top/rw_v4_digests``, without coverage. Its first version
+  failed ``top/rw_v4_digests`` and ``multi/throughput_read`` on a beat's data, because its queue of 24 bursts
+  had 5-bit pointers. The corrected checker (32 bursts) has not run in ``multi/throughput_read``, because that
+  build timed out on the loaded machine. The new assertions of ``cw_timer_checker`` and ``cw_task_window_checker`` passed the
   ``timer`` and ``task`` unit tests with and without coverage. They have not run in the top-level tests, and
   ``cw_task_window_checker`` was not run against a planted fault.
 - The new checks of ``cw_fifo_checker`` (reference queue) and ``cw_task_free_list_checker`` were run in
