@@ -434,9 +434,9 @@ Implementation
 - ``cw_dma_read_client_checker`` has passed only ``top/rw_v4_digests``, without coverage. Its first version
   failed ``top/rw_v4_digests`` and ``multi/throughput_read`` on a beat's data, because its queue of 24 bursts
   had 5-bit pointers. The corrected checker (32 bursts) has not run in ``multi/throughput_read``, because that
-  build timed out on the loaded machine. The new assertions of ``cw_timer_checker`` and ``cw_task_window_checker`` passed the
-  ``timer`` and ``task`` unit tests with and without coverage. They have not run in the top-level tests, and
-  ``cw_task_window_checker`` was not run against a planted fault.
+  build timed out on the loaded machine. The new assertions of ``cw_timer_checker`` and
+  ``cw_task_window_checker`` passed the ``timer`` and ``task`` unit tests with and without coverage, and
+  ``top/rw_v4_digests`` without coverage. ``cw_task_window_checker`` was not run against a planted fault.
 - The new checks of ``cw_fifo_checker`` (reference queue) and ``cw_task_free_list_checker`` were run in
   ``cw_fifo``, ``task`` and the five top-level runs of the mutant baseline (``top/corpus``,
   ``top/rw_v4_digests``, ``top/rw_r2t_solicited``, ``top/random_digest_errors_erl0``, ``top/reset_quiesce``),
