@@ -151,8 +151,9 @@ Not built yet
   entry is 128 bytes, but pdutx does not copy the rejected header after the Reject's slot (design review
   row 26).
 - ``make formal`` proves the library FIFO (no word lost, duplicated or reordered), the arbiter's grant and
-  wait bound and task's free list. The proofs of CmdSN order of commands leaving task, of dma's read return
-  path and of an armed timer firing once at its slot are not built.
+  wait bound and task's free list without a bound. The CmdSN order of commands leaving task's session
+  window, dma's read return path and the timer's expiries are checked only by bounded model checks (depths 12,
+  11 and 12), and none of them shows that an armed timer fires at all or that it fires from its wheel slot.
 - The mutants of rxparse, tcptx, pdutx, dma, erl and fw (rows M17 to M34) are not in ``make mutants``
   (``dv/mutants/enabled.txt``). rxparse and tcptx each keep a survivor (M17 and M22) with no killing test, and
   no waiver is left for them. The other four units have rows that have not been run on this version
@@ -430,14 +431,27 @@ Implementation
   argument.
   eqy also warns that it cannot find ``clearing_q`` and ``clear_index_q``, the registers that the
   configuration leaves out of the match, so that part of the setup has not taken effect.
-- ``make formal`` has no proof yet of the CmdSN order of commands leaving task, of the ownership of dma's read
-  return slots and output space, of nothing lost in dma's read return path, or of an armed timer firing once at
-  its slot. The free list proof reads a reduced package of 8 entries and assumes that entries are released only
-  while in use and taken only after the load, which ``cw_task_free_list_checker`` checks in simulation.
+- The bounded checks of the session window, the read return path and the timer are no proofs beyond their
+  depths. The session window check runs one session with ``SESS_COMMIT`` and ``SESS_GO`` events only, the
+  read return check runs 2 slots of bursts of up to 2 beats behind a pass-through splitter, and the timer
+  check cannot reach a timer that fires from a wheel slot within its 12 cycles. An unbounded ``abc pdr`` run
+  of the read return path with 4 slots gave no result in 7 minutes.
+- The free list proof reads a reduced package of 8 entries and assumes that entries are released only while
+  in use and taken only after the load, which ``cw_task_free_list_checker`` checks in simulation.
 - The FIFO proof of the RAM form replaces ``cw_sram_1r1w`` with a model that keeps 2 bits a word and ties the
   other 1023 bits of every word to zero, so a fault that mixes up only the high bits of a word is not covered.
 - ``make formal`` took 583 s with two jobs on a machine with a load average above 50, above the 5 minutes it
   aims at, although its proofs used only 46 s of processor time.
+- In the one ``make formal JOBS=2`` run with the three bounded checks (1,913 s, on a machine with no free
+  memory), both ``dma_read`` tasks gave no result within the 900 s of ``FORMAL_TIMEOUT``, so the target
+  failed. Run alone just after it, ``dma_read`` passed both tasks in 18 s. The ``cmdsn`` tasks took 365 s and
+  364 s, and CmdSN order is the slowest of the new checks.
+- ``cw_dma_read_client_checker`` has passed only ``top/rw_v4_digests``, without coverage. Its first version
+  failed ``top/rw_v4_digests`` and ``multi/throughput_read`` on a beat's data, because its queue of 24 bursts
+  had 5-bit pointers. The corrected checker (32 bursts) has not run in ``multi/throughput_read``, because that
+  build timed out on the loaded machine. The new assertions of ``cw_timer_checker`` and
+  ``cw_task_window_checker`` passed the ``timer`` and ``task`` unit tests with and without coverage, and
+  ``top/rw_v4_digests`` without coverage. ``cw_task_window_checker`` was not run against a planted fault.
 - The new checks of ``cw_fifo_checker`` (reference queue) and ``cw_task_free_list_checker`` were run in
   ``cw_fifo``, ``task`` and the five top-level runs of the mutant baseline (``top/corpus``,
   ``top/rw_v4_digests``, ``top/rw_r2t_solicited``, ``top/random_digest_errors_erl0``, ``top/reset_quiesce``),
