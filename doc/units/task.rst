@@ -82,9 +82,9 @@ A header from pdurx (``HDR_COMMAND`` or ``HDR_NON_SCSI``) waits for its session
 configuration. Its CmdSN offset from ExpCmdSN is computed in the execute cycle from the
 record just read. A non-immediate request is admitted when its offset is below the open
 window and its ring slot (CmdSN modulo 64) is empty. An immediate request is admitted when an
-entry is free, its connection has not lent out the entry of its kind (Task Management or any
-other, a ping needs neither) and the session's open window slots and held entries number less than its quota plus 8
-(two per connection of the session). A refused immediate request is answered with
+entry is free, its connection has lent out fewer than two entries (a ping needs none of them) and
+the session's open window slots and held entries number less than its quota plus 8 (two per
+connection of the session). A refused immediate request is answered with
 ``HDR_TOO_MANY_IMMEDIATE``, so pdurx skips its data and erl sends a Reject with reason 0x06.
 A refused NOP-Out that answers a NOP-In and any other refused request are answered with
 ``HDR_DISCARD``. Either answer consumes nothing. An immediate Text, Task Management or Logout
@@ -111,8 +111,8 @@ keeps its data from offset 0 and its header record at ``data_limit``, the last 6
 buffer, where pdurx writes the 48-byte BHS and 16 zero bytes. The transfer of a SCSI command
 off the fast path is capped at the buffer size less 64 for the same reason. The login slot of
 a connection is ``control_base + (conn << 15)``, with the header record at its start and up
-to 8192 bytes of data 64 bytes above it. pdurx keeps the header of a refused PDU in a reject
-record of its own, so ``data_addr`` of ``HDR_PROTOCOL_ERROR`` carries nothing. Solicited Data-Out names its task through the Target
+to 8192 bytes of data 64 bytes above it. pdurx passes the header of a refused PDU to erl itself,
+so ``data_addr`` of ``HDR_PROTOCOL_ERROR`` carries nothing. Solicited Data-Out names its task through the Target
 Transfer Tag, which holds the task index in bits 7:0 and a 4-bit generation in bits 11:8.
 Unsolicited Data-Out is found through the ITT hash. Either way the entry must be collecting
 data on the same connection.
@@ -175,9 +175,10 @@ the session quota (``sess_cfg.quota``, or ``default_quota`` when zero) and the r
 room for every undelivered and unsubmitted slot. With the sum of all quotas at or below
 256, every open slot is backed by a free entry. Immediate requests may go past the quota by up to
 8 entries a session, because RFC 7143 (section 4.2.2.1) asks a target to take one immediate Task
-Management request and one other immediate request on every connection at any time. Two flops a
-connection mark the borrowed entries, one for a Task Management request and one for any other
-request, and they are cleared by the ``SESS_RELEASE`` or ``SESS_FREE`` event of the entry. While a
+Management request and one other immediate request on every connection at any time. An immediate
+Task Management request has no data and takes no entry, so the two entries a connection lends go to
+requests of any kind. Each connection counts its borrowed entries in 2 bits. A borrow adds one, and
+the ``SESS_RELEASE`` or ``SESS_FREE`` event of a borrowed entry takes one away. While a
 session holds such entries, no credit is given back to it, and an in-window command of any session
 can find the free list empty and wait for a release. A session starts at its first request with
 ExpCmdSN = ``initial_cmd_sn`` and MaxCmdSN = ``initial_cmd_sn + min(quota, 64) - 1``;

@@ -121,7 +121,6 @@ package cw_task_pkg;
     sess_event_e kind;
     conn_t       conn;
     logic        borrowed;
-    logic        management;
     sess_t       session;
     slot_t       slot;
     logic        immediate;

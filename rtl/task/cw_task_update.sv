@@ -218,7 +218,6 @@ module cw_task_update
     session_event.conn = current.conn;
     session_event.borrowed = current.immediate && !current.info.nop_reply &&
         !current.info.nop_ping;
-    session_event.management = current.info.fw_kind == EXC_TMF;
     session_event.slot = current.cmd_sn[SlotWidth-1:0];
     session_event.immediate = current.immediate;
     session_event.retained = current.retained;

@@ -63,8 +63,7 @@ module cw_task_window
   logic          [ SessCount-1:0] credit_pending_q;
   logic          [ SessCount-1:0] nop_window_due_q;
   logic          [ SessCount-1:0] nop_expstatsn_due_q;
-  logic          [ ConnCount-1:0] borrowed_management_q;
-  logic          [ ConnCount-1:0] borrowed_other_q;
+  logic          [ ConnCount-1:0][1:0] borrowed_q;
 
   // Pick stage: one step a cycle, its session record read from the RAM
   logic                           pick_valid;
@@ -209,16 +208,17 @@ module cw_task_window
   assign header_in_window = header_offset[31:7] == '0 && header_offset[6:0] < current.window;
   assign header_duplicate = current.occupied[header_slot];
 
-  // An immediate request may borrow an entry beyond the quota, one for a Task Management request
-  // and one for any other request on each connection, because a target must always take that
-  // many (RFC 7143 section 4.2.2.1). Such an entry is not backed by the quota sum, so an
-  // in-window command can then wait for a free entry. A NOP-Out that answers a NOP-In borrows
-  // nothing and is dropped when no entry is free, because it asks for no answer. A ping takes a
-  // free entry outside the two lent ones, because its entry stays retained until ExpStatSN
-  // passes its echo, and the next ping of the connection would find it still held.
-  localparam int unsigned ImmediateReserve = 2 * ConnPerSess;
+  // An immediate request may borrow up to two entries beyond the quota on each connection, of any
+  // kind. RFC 7143 (section 4.2.2.1) asks for one Task Management and one other request, and an
+  // immediate Task Management request has no data, so it needs no entry and both go to requests
+  // with data. A borrowed entry is not backed by the quota sum, so an in-window command can then
+  // wait for a free entry. A NOP-Out that answers a NOP-In borrows nothing and is dropped when no
+  // entry is free, because it asks for no answer. A ping takes a free entry outside the two lent
+  // ones, because its entry stays retained until ExpStatSN passes its echo, and the next ping of
+  // the connection would find it still held.
+  localparam int unsigned BorrowLimit = 2;
+  localparam int unsigned ImmediateReserve = BorrowLimit * ConnPerSess;
 
-  logic head_management;
   logic head_borrows;
   logic borrow_busy;
   logic header_no_storage;
@@ -228,10 +228,8 @@ module cw_task_window
   assign header_no_storage = head_immediate && head_kind == HDR_NON_SCSI && !head_info.login &&
       head_info.fw_kind != EXC_NOP_OUT && head_info.dsl == '0;
 
-  assign head_management = head_info.fw_kind == EXC_TMF;
   assign head_borrows = head_immediate && !head_info.nop_reply && !head_info.nop_ping;
-  assign borrow_busy = head_borrows && (head_management ? borrowed_management_q[head_conn] :
-      borrowed_other_q[head_conn]);
+  assign borrow_busy = head_borrows && borrowed_q[head_conn] == 2'(BorrowLimit);
 
   always_comb begin
     if (head_immediate) begin
@@ -623,8 +621,7 @@ module cw_task_window
       credit_pending_q <= '0;
       nop_window_due_q <= '0;
       nop_expstatsn_due_q <= '0;
-      borrowed_management_q <= '0;
-      borrowed_other_q <= '0;
+      borrowed_q <= '0;
       wait_free_q <= 1'b0;
     end else begin
       if (execute_q && write_session) begin
@@ -647,15 +644,11 @@ module cw_task_window
       end else if (clear_credit) begin
         credit_pending_q[ms] <= 1'b0;
       end
-      if (borrow_take && head_management) begin
-        borrowed_management_q[head_conn] <= 1'b1;
-      end else if (borrow_give && ev.management) begin
-        borrowed_management_q[ev.conn] <= 1'b0;
-      end
-      if (borrow_take && !head_management) begin
-        borrowed_other_q[head_conn] <= 1'b1;
-      end else if (borrow_give && !ev.management) begin
-        borrowed_other_q[ev.conn] <= 1'b0;
+      // A header and an engine event never execute in the same cycle
+      if (borrow_take) begin
+        borrowed_q[head_conn] <= borrowed_q[head_conn] + 2'd1;
+      end else if (borrow_give) begin
+        borrowed_q[ev.conn] <= borrowed_q[ev.conn] - 2'd1;
       end
       if (wait_free_set) begin
         wait_free_q <= 1'b1;
