@@ -77,7 +77,7 @@ module cw_erl_checker
 
   // Check the transmit work kinds
   assert property (@(posedge clk) disable iff (!rst_n)
-      work_valid |-> work_data.kind inside {TXW_REJECT, TXW_STATUS_REPLAY, TXW_RECORD_FREE})
+      work_valid |-> work_data.kind inside {TXW_REJECT, TXW_STATUS_REPLAY})
   else $error("cw_erl: unexpected transmit work");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -85,15 +85,10 @@ module cw_erl_checker
       work_data.reason inside {8'(REJECT_DATA_DIGEST), 8'(REJECT_PROTOCOL), 8'(REJECT_IMMEDIATE)})
   else $error("cw_erl: Reject with an unexpected reason");
 
-  // Check that every Reject and record free names the record that holds the header
+  // Check that every Reject carries one whole BHS
   assert property (@(posedge clk) disable iff (!rst_n)
-      work_valid && work_data.kind == TXW_REJECT |->
-      work_data.data_addr != '0 && work_data.length == offset_t'(BhsBytes))
-  else $error("cw_erl: Reject without its reject record");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      work_valid && work_data.kind == TXW_RECORD_FREE |-> work_data.data_addr != '0)
-  else $error("cw_erl: record free without a record");
+      work_valid && work_data.kind == TXW_REJECT |-> work_data.length == offset_t'(BhsBytes))
+  else $error("cw_erl: Reject whose data is not one BHS");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       tcptx_valid |-> tcptx_data.op inside {CONN_DROP, CONN_STOP})

@@ -50,7 +50,10 @@ module cw_pdutx_checker
     input logic                  select_build,
     input logic                  select_busy,
     input logic                  finish_valid,
-    input logic                  finish_busy
+    input logic                  finish_busy,
+    input logic                  reject_take,
+    input conn_t                 reject_conn,
+    input conn_t                 reject_header_conn
 );
 
   // Hold valid and data until each transfer
@@ -96,12 +99,20 @@ module cw_pdutx_checker
                    !(scfg_req_valid && scfg_req_write) && !(sseq_req_valid && sseq_req_write))
   else $error("cw_pdutx: write on a reader port");
 
-  // Slots and status copies are whole 64-byte entries in their own regions
+  // Slots and status copies are whole 64-byte entries in their own regions, and a Reject's
+  // status entry is one whole 128-byte entry
   assert property (@(posedge clk) disable iff (!rst_n)
                    wr_req_valid |-> wr_req.len == dma_len_t'(TxSlotBytes) &&
                    wr_req.addr[5:0] == '0 &&
-                   wr_req.region inside {REGION_TX_RING, REGION_STATUS_RING})
+                   wr_req.region inside {REGION_TX_RING, REGION_STATUS_RING} ||
+                   wr_req.len == dma_len_t'(2 * TxSlotBytes) && wr_req.addr[6:0] == '0 &&
+                   wr_req.region == REGION_STATUS_RING)
   else $error("cw_pdutx: DMA write is not a slot");
+
+  // Check that a Reject takes the header sent beside it
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   reject_take |-> reject_conn == reject_header_conn)
+  else $error("cw_pdutx: Reject taken with the header of another connection");
 
   assert property (@(posedge clk) disable iff (!rst_n) wr_data_valid |-> wr_data.strb == '1)
   else $error("cw_pdutx: partial slot beat");
@@ -150,52 +161,55 @@ module cw_pdutx_checker
 endmodule
 
 bind cw_pdutx cw_pdutx_checker u_cw_pdutx_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .hint_valid     (tx_hint.valid),
-    .hint_ready     (tx_hint.ready),
-    .hint           (tx_hint.data),
-    .done_valid     (tx_done.valid),
-    .done_ready     (tx_done.ready),
-    .done           (tx_done.data),
-    .wr_req_valid   (dma_wr.req_valid),
-    .wr_req_ready   (dma_wr.req_ready),
-    .wr_req         (dma_wr.req),
-    .wr_data_valid  (dma_wr.data_valid),
-    .wr_data_ready  (dma_wr.data_ready),
-    .wr_data        (dma_wr.data),
-    .rd_req_valid   (dma_rd.req_valid),
-    .rd_req_ready   (dma_rd.req_ready),
-    .rd_req         (dma_rd.req),
-    .cfg_req_valid  (conn_cfg.req_valid),
-    .cfg_req_write  (conn_cfg.req_write),
-    .cmd_req_valid  (task_cmd.req_valid),
-    .cmd_req_write  (task_cmd.req_write),
-    .scfg_req_valid (sess_cfg.req_valid),
-    .scfg_req_write (sess_cfg.req_write),
-    .sseq_req_valid (sess_seq.req_valid),
-    .sseq_req_write (sess_seq.req_write),
-    .cfg_req_ready  (conn_cfg.req_ready),
-    .cfg_req_index  (conn_cfg.req_index),
-    .pdu_rsp_valid  (pdu_tx.rsp_valid),
-    .pdu_rsp_ready  (u_context.pdu_rsp_ready),
-    .tx_rsp_valid   (task_tx.rsp_valid),
-    .tx_rsp_ready   (u_context.tx_rsp_ready),
-    .cfg_rsp_valid  (conn_cfg.rsp_valid),
-    .cfg_rsp_ready  (u_context.cfg_rsp_ready),
-    .cmd_rsp_valid  (task_cmd.rsp_valid),
-    .cmd_rsp_ready  (u_context.cmd_rsp_ready),
-    .scfg_rsp_valid (sess_cfg.rsp_valid),
-    .scfg_rsp_ready (u_context.scfg_rsp_ready),
-    .sseq_rsp_valid (sess_seq.rsp_valid),
-    .sseq_rsp_ready (u_context.sseq_rsp_ready),
-    .session_done   (u_context.session_done),
-    .cfg2_ready     (u_context.cfg2_ready),
-    .credits        (u_context.credit_q),
-    .pool_take      (u_lists.append && u_lists.in_pool_q),
-    .pool_taken_used(u_lists.pool_used_q[u_lists.pool_free]),
-    .select_build   (u_lists.select_build),
-    .select_busy    (u_lists.conn_busy_q[u_lists.sched_conn]),
-    .finish_valid   (u_lists.finish_valid),
-    .finish_busy    (u_lists.conn_busy_q[u_lists.finish.conn])
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .hint_valid        (tx_hint.valid),
+    .hint_ready        (tx_hint.ready),
+    .hint              (tx_hint.data),
+    .done_valid        (tx_done.valid),
+    .done_ready        (tx_done.ready),
+    .done              (tx_done.data),
+    .wr_req_valid      (dma_wr.req_valid),
+    .wr_req_ready      (dma_wr.req_ready),
+    .wr_req            (dma_wr.req),
+    .wr_data_valid     (dma_wr.data_valid),
+    .wr_data_ready     (dma_wr.data_ready),
+    .wr_data           (dma_wr.data),
+    .rd_req_valid      (dma_rd.req_valid),
+    .rd_req_ready      (dma_rd.req_ready),
+    .rd_req            (dma_rd.req),
+    .cfg_req_valid     (conn_cfg.req_valid),
+    .cfg_req_write     (conn_cfg.req_write),
+    .cmd_req_valid     (task_cmd.req_valid),
+    .cmd_req_write     (task_cmd.req_write),
+    .scfg_req_valid    (sess_cfg.req_valid),
+    .scfg_req_write    (sess_cfg.req_write),
+    .sseq_req_valid    (sess_seq.req_valid),
+    .sseq_req_write    (sess_seq.req_write),
+    .cfg_req_ready     (conn_cfg.req_ready),
+    .cfg_req_index     (conn_cfg.req_index),
+    .pdu_rsp_valid     (pdu_tx.rsp_valid),
+    .pdu_rsp_ready     (u_context.pdu_rsp_ready),
+    .tx_rsp_valid      (task_tx.rsp_valid),
+    .tx_rsp_ready      (u_context.tx_rsp_ready),
+    .cfg_rsp_valid     (conn_cfg.rsp_valid),
+    .cfg_rsp_ready     (u_context.cfg_rsp_ready),
+    .cmd_rsp_valid     (task_cmd.rsp_valid),
+    .cmd_rsp_ready     (u_context.cmd_rsp_ready),
+    .scfg_rsp_valid    (sess_cfg.rsp_valid),
+    .scfg_rsp_ready    (u_context.scfg_rsp_ready),
+    .sseq_rsp_valid    (sess_seq.rsp_valid),
+    .sseq_rsp_ready    (u_context.sseq_rsp_ready),
+    .session_done      (u_context.session_done),
+    .cfg2_ready        (u_context.cfg2_ready),
+    .credits           (u_context.credit_q),
+    .pool_take         (u_lists.append && u_lists.in_pool_q),
+    .pool_taken_used   (u_lists.pool_used_q[u_lists.pool_free]),
+    .select_build      (u_lists.select_build),
+    .select_busy       (u_lists.conn_busy_q[u_lists.sched_conn]),
+    .finish_valid      (u_lists.finish_valid),
+    .finish_busy       (u_lists.conn_busy_q[u_lists.finish.conn]),
+    .reject_take       (reject_ready),
+    .reject_conn       (erl_head.conn),
+    .reject_header_conn(reject_header.data.conn)
 );

@@ -1,3 +1,2 @@
 dv/sva/cw_pdurx_checker.sv
-dv/sva/cw_pdurx_reject_checker.sv
 dv/sva/cw_pdurx_check_checker.sv

@@ -15,6 +15,7 @@ module cw_erl
            cw_msg_if.rx     pdurx_stopped,
            cw_msg_if.rx     axi_error,
            cw_msg_if.tx     tx_work,
+           cw_msg_if.tx     reject_header,
            cw_msg_if.tx     recover,
            cw_msg_if.tx     tcptx_cmd,
            cw_msg_if.tx     pdurx_cmd,
@@ -28,6 +29,7 @@ module cw_erl
 
   localparam int unsigned InputDepth = 2;
   localparam int unsigned OutputDepth = 4;
+  localparam int unsigned RejectHeaderDepth = 2;
   localparam int unsigned InputCountWidth = $clog2(InputDepth + 1);
   localparam int unsigned OutputCountWidth = $clog2(OutputDepth + 1);
 
@@ -266,7 +268,6 @@ module cw_erl
   sn_t           replay_sn_q;
   replay_count_t replay_left_q;
   logic          replay_last;
-  logic          replay_free;
   logic          replay_step;
 
   assign snack_busy = snack_request_q || snack_wait_q || next_request_q || next_wait_q ||
@@ -351,9 +352,8 @@ module cw_erl
       sn_t
   )-1] && snack_run_length <= sent_count;
 
-  // Step through the run, one StatSN per turn, then free the SNACK's reject record
+  // Step through the run, one StatSN per turn
   assign replay_last = replay_left_q == replay_count_t'(1);
-  assign replay_free = replay_left_q == '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -369,7 +369,7 @@ module cw_erl
     if (snack_judge_q) begin
       replay_sn_q   <= snack_beg_run;
       replay_left_q <= replay_count_t'(snack_run_length != '0 ? snack_run_length : sent_count);
-    end else if (replay_step && !replay_free) begin
+    end else if (replay_step) begin
       replay_sn_q   <= replay_sn_q + 32'd1;
       replay_left_q <= replay_left_q - 1'b1;
     end
@@ -418,6 +418,8 @@ module cw_erl
   action_t                     action;
   logic                        outputs_ready;
   logic                        tx_work_ready;
+  logic                        reject_header_ready;
+  logic                        reject_push;
   logic                        recover_ready;
   logic                        tcptx_cmd_ready;
   logic                        pdurx_cmd_ready;
@@ -441,12 +443,11 @@ module cw_erl
       .replay            (replay_q),
       .replay_sn         (replay_sn_q),
       .replay_last       (replay_last),
-      .replay_free       (replay_free),
       .action            (action)
   );
 
-  assign outputs_ready = tx_work_ready && recover_ready && tcptx_cmd_ready && pdurx_cmd_ready &&
-      event_ready;
+  assign outputs_ready = tx_work_ready && reject_header_ready && recover_ready &&
+      tcptx_cmd_ready && pdurx_cmd_ready && event_ready;
   assign advance = cfg.init_done && source_valid && outputs_ready && !action.hold;
 
   assign stopped_pop = advance && source_grant[SOURCE_STOPPED];
@@ -503,6 +504,7 @@ module cw_erl
   // Output queues
   // --------------------------------------------------------------------------
   logic [4:0][OutputCountWidth-1:0] output_count;
+  logic [$clog2(RejectHeaderDepth+1)-1:0] reject_header_count;
 
   cw_fifo #(
       .Width($bits(tx_work_t)),
@@ -517,6 +519,28 @@ module cw_erl
       .pop_ready (tx_work.ready),
       .pop_data  (tx_work.data),
       .count     (output_count[0])
+  );
+
+  // Send the rejected header beside its Reject, because pdutx copies it into the status ring
+  reject_header_t reject_header_data;
+
+  assign reject_push = advance && action.tx_work_valid && action.tx_work.kind == TXW_REJECT;
+  assign reject_header_data.conn = action.tx_work.conn;
+  assign reject_header_data.bhs = error_head.bhs;
+
+  cw_fifo #(
+      .Width($bits(reject_header_t)),
+      .Depth(RejectHeaderDepth)
+  ) u_reject_header (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(reject_push),
+      .push_ready(reject_header_ready),
+      .push_data (reject_header_data),
+      .pop_valid (reject_header.valid),
+      .pop_ready (reject_header.ready),
+      .pop_data  (reject_header.data),
+      .count     (reject_header_count)
   );
 
   cw_fifo #(
@@ -595,7 +619,8 @@ module cw_erl
   assign task_tx.req_index = '0;
   assign task_tx.req_data = '0;
 
-  assign busy = input_count != '0 || output_count != '0 || stopping_q != '0 || session_busy ||
+  assign busy = input_count != '0 || output_count != '0 || reject_header_count != '0 ||
+      stopping_q != '0 || session_busy ||
       snack_busy || snack_ready_q || axi_valid;
 
   // Level 0 reads only the session table; the other ports and the settings serve later levels

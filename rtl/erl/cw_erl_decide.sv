@@ -21,7 +21,6 @@ module cw_erl_decide
     input  logic                                  replay,
     input  sn_t                                   replay_sn,
     input  logic                                  replay_last,
-    input  logic                                  replay_free,
     output action_t                               action
 );
 
@@ -70,9 +69,6 @@ module cw_erl_decide
 
   assign is_down = down[conn];
 
-  logic has_record;
-
-  assign has_record  = error_head.header_addr != '0;
   assign is_stopping = stopping[conn];
 
   // Offsets and lengths of one task buffer fit offset_t
@@ -84,7 +80,6 @@ module cw_erl_decide
   recover_t conn_down;
   recover_t digest_error;
   tx_work_t status_replay;
-  tx_work_t record_free;
 
   always_comb begin
     reject = '0;
@@ -92,7 +87,6 @@ module cw_erl_decide
     reject.conn = conn;
     reject.task_index = error_head.task_index;
     reject.itt = ReservedTag;
-    reject.data_addr = error_head.header_addr;
     reject.length = offset_t'(BhsBytes);
     unique case (error_head.kind)
       RXERR_DATA_DIGEST: reject.reason = 8'(REJECT_DATA_DIGEST);
@@ -104,11 +98,6 @@ module cw_erl_decide
     status_replay.kind = TXW_STATUS_REPLAY;
     status_replay.conn = conn;
     status_replay.sn = replay_sn;
-
-    record_free = '0;
-    record_free.kind = TXW_RECORD_FREE;
-    record_free.conn = conn;
-    record_free.data_addr = error_head.header_addr;
 
     conn_down = '0;
     conn_down.kind = RECOVER_CONN_DOWN;
@@ -191,20 +180,11 @@ module cw_erl_decide
             default: action.tx_work_valid = 1'b1;
           endcase
 
-          // Replay a Status SNACK's run one StatSN a turn, then free its reject record
+          // Replay a Status SNACK's run one StatSN a turn
           if (replay) begin
             action.tx_work_valid = 1'b1;
-            action.tx_work = replay_free ? record_free : status_replay;
-            action.keep = !replay_free && !(replay_last && !has_record);
-          end
-
-          // A Reject needs the rejected header in DRAM. Without a free reject record the
-          // connection is dropped instead.
-          if (action.tx_work_valid && !has_record && !replay) begin
-            action.tx_work_valid = 1'b0;
-            action.recover_valid = 1'b0;
-            stop = 1'b1;
-            stop_reset = 1'b1;
+            action.tx_work = status_replay;
+            action.keep = !replay_last;
           end
         end
       end

@@ -20,7 +20,6 @@ module cw_pdurx
            cw_msg_if.rx        conn_cmd,
            cw_msg_if.rx        erl_cmd,
            cw_msg_if.tx        stopped,
-           cw_msg_if.rx        reject_sent,
     // verilator lint_on UNUSEDSIGNAL
            cw_ctx_if.client    pdu_rx,
            cw_ctx_if.client    conn_cfg,
@@ -204,7 +203,7 @@ module cw_pdurx
       .busy         (context_busy)
   );
 
-  // Parse stage, held while a reject record is written
+  // Parse stage, held while the check stage owns the place stage input
   logic                        check_hold;
   logic                        resolve_valid;
   resolve_t                    resolve;
@@ -256,17 +255,12 @@ module cw_pdurx
   logic           error_valid;
   rx_error_t      error;
   logic           check_busy;
-  conn_t          record_conn;
-  logic           record_free;
-  reject_record_t record_index;
-  logic           record_take;
   logic           writes_idle;
 
   cw_pdurx_check u_check (
       .clk           (clk),
       .rst_n         (rst_n),
       .advance       (advance),
-      .control_base  (cfg.cfg.control_base),
       .sub_valid     (sub_valid),
       .sub_beat      (sub_beat),
       .load_crc      (load_crc),
@@ -294,10 +288,6 @@ module cw_pdurx
       .firmware_valid(fw_header.valid),
       .firmware      (fw_header.data),
       .firmware_ready(fw_header.ready),
-      .record_conn   (record_conn),
-      .record_free   (record_free),
-      .record_index  (record_index),
-      .record_take   (record_take),
       .writes_idle   (writes_idle),
       .hold          (check_hold),
       .busy          (check_busy)
@@ -321,25 +311,6 @@ module cw_pdurx
       .stopped          (stopped),
       .writes_idle      (writes_idle),
       .busy             (place_busy)
-  );
-
-  // Reject records, freed once ExpStatSN passes their Reject
-  logic reject_busy;
-
-  cw_pdurx_reject u_reject (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .query_conn      (record_conn),
-      .query_free      (record_free),
-      .query_record    (record_index),
-      .take            (record_take),
-      .sent            (reject_sent),
-      .seen_valid      (pdu_end.valid && pdu_end.ready),
-      .seen_conn       (pdu_end.data.conn),
-      .seen_exp_stat_sn(pdu_end.data.exp_stat_sn),
-      .clear_valid     (reopen_done),
-      .clear_conn      (open_conn),
-      .busy            (reject_busy)
   );
 
   // Receive errors
@@ -471,6 +442,6 @@ module cw_pdurx
 
   assign busy = input_count != '0 || context_busy || parse_active || parse_waiting != '0 ||
       sub_valid || check_busy ||
-      place_busy || rx_error.valid || command_valid_q || open_state_q != OPEN_IDLE || reject_busy;
+      place_busy || rx_error.valid || command_valid_q || open_state_q != OPEN_IDLE;
 
 endmodule

@@ -7,7 +7,6 @@ module cw_pdurx_check
     input  logic                          clk,
     input  logic                          rst_n,
     input  logic                          advance,
-    input  addr_t                         control_base,
     input  logic                          sub_valid,
     input  sub_beat_t                     sub_beat,
     input  logic           [        31:0] load_crc,
@@ -42,11 +41,6 @@ module cw_pdurx_check
     output logic                          firmware_valid,
     output fw_header_t                    firmware,
     input  logic                          firmware_ready,
-    // reject records
-    output conn_t                         record_conn,
-    input  logic                          record_free,
-    input  reject_record_t                record_index,
-    output logic                          record_take,
     input  logic                          writes_idle,
     output logic                          hold,
     output logic                          busy
@@ -65,7 +59,6 @@ module cw_pdurx_check
     HEADER_FIRMWARE,
     HEADER_RESOLVE,
     HEADER_REJECT,
-    HEADER_REJECT_WRITE,
     HEADER_REJECT_DRAIN,
     HEADER_REJECT_REPORT
   } header_state_e;
@@ -91,7 +84,6 @@ module cw_pdurx_check
   logic                           error_valid_q;
   rx_error_t                      error_q;
   logic                           reject_resolve_q;
-  reject_record_t                 reject_record_q;
 
   // Fold the run into the running CRC
   logic [        31:0] crc_current;
@@ -137,8 +129,8 @@ module cw_pdurx_check
 
   assign releasing = header_state_q == HEADER_RESOLVE && header_parked_q;
   assign dispatch_busy = header_state_q != HEADER_IDLE;
-  assign needs_place = header_state_q inside {HEADER_RECORD, HEADER_REJECT, HEADER_REJECT_WRITE,
-      HEADER_REJECT_DRAIN, HEADER_REJECT_REPORT} || releasing;
+  assign needs_place = header_state_q inside {HEADER_RECORD, HEADER_REJECT, HEADER_REJECT_DRAIN,
+      HEADER_REJECT_REPORT} || releasing;
   assign place_owned = needs_place && (place_claimed_q || !group_open_q);
   assign hold = place_owned ||
       (sub_valid && dispatch_busy && (sub_beat.header_done || sub_beat.check_data));
@@ -285,25 +277,6 @@ module cw_pdurx_check
     end
   end
 
-  // Copy the rejected BHS into its reject record, in 8-byte words
-  place_item_t reject_item;
-  logic [ControlOffsetWidth-1:0] reject_offset;
-
-  assign reject_offset = control_offset_t'(RejectRecordBase) +
-      control_offset_t'({reject_record_q, RejectRecordShift'(0)}) +
-      control_offset_t'({record_word_q, 3'b000});
-
-  always_comb begin
-    reject_item        = '0;
-    reject_item.conn   = error_q.conn;
-    reject_item.count  = 4'(LaneCount);
-    reject_item.place  = 1'b1;
-    reject_item.dest   = DEST_CONTROL;
-    reject_item.offset = offset_t'(reject_offset);
-    reject_item.flush  = record_word_q == 3'(BhsWords - 1);
-    reject_item.data   = error_q.bhs[{record_word_q, 6'b000000}+:64];
-  end
-
   // Decode the header. A Data/R2T SNACK goes to task, which finds its task by ITT and answers it.
   // BegRun and RunLength travel in the CmdSN field, 16 bits each, because task numbers no more
   // R2Ts or Data-In than that. A SNACK that names more goes to erl, which rejects it. A DataACK
@@ -442,9 +415,6 @@ module cw_pdurx_check
     answer_error.task_index = response.task_index;
     answer_error.task_valid = answer.task_valid;
     answer_error.bhs        = header_bhs_q;
-    if (wants_record) begin
-      answer_error.header_addr = response.data_addr;
-    end
   end
 
   // Data digest failures
@@ -508,14 +478,6 @@ module cw_pdurx_check
 
   assign release_valid = release_write;
   assign release_conn  = header_conn_q;
-
-  // Allocate the reject record of the failed PDU's connection
-  addr_t record_addr;
-
-  assign record_conn = error_q.conn;
-  assign record_take = header_state_q == HEADER_REJECT && record_free && place_owned;
-  assign record_addr = control_base + (addr_t'(error_q.conn) << ControlAreaShift) +
-      addr_t'(RejectRecordBase) + (addr_t'(record_index) << RejectRecordShift);
 
   // Step the running CRC and BHS
   always_ff @(posedge clk) begin
@@ -608,22 +570,13 @@ module cw_pdurx_check
           end
         end
 
-        // Write the rejected header to a free record, or report the error without one
+        // Report the error once every write taken before it has completed, so a data digest
+        // error follows the end of its PDU
         HEADER_REJECT: begin
-          record_word_q <= '0;
           if (place_owned) begin
-            header_state_q <= record_free ? HEADER_REJECT_WRITE : HEADER_REJECT_REPORT;
+            header_state_q <= HEADER_REJECT_DRAIN;
           end
         end
-        HEADER_REJECT_WRITE: begin
-          if (advance && place_owned) begin
-            record_word_q <= record_word_q + 3'd1;
-            if (record_word_q == 3'(BhsWords - 1)) begin
-              header_state_q <= HEADER_REJECT_DRAIN;
-            end
-          end
-        end
-        // The Reject reads the record from DRAM, so the error waits for the write
         HEADER_REJECT_DRAIN: begin
           if (place_owned && !item_valid_q && writes_idle) begin
             header_state_q <= HEADER_REJECT_REPORT;
@@ -659,12 +612,6 @@ module cw_pdurx_check
         resolve_q       <= answer;
         error_q         <= answer_error;
       end
-      HEADER_REJECT: begin
-        if (place_owned) begin
-          reject_record_q <= record_index;
-          error_q.header_addr <= record_free ? record_addr : '0;
-        end
-      end
       default: ;
     endcase
     if (data_failed) begin
@@ -684,10 +631,6 @@ module cw_pdurx_check
         HEADER_RECORD: begin
           item_next_valid = 1'b1;
           item_next = record_item;
-        end
-        HEADER_REJECT_WRITE: begin
-          item_next_valid = 1'b1;
-          item_next = reject_item;
         end
         HEADER_RESOLVE: begin
           item_next_valid = release_end;

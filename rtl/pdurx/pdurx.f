@@ -3,5 +3,4 @@ rtl/pdurx/cw_pdurx_context.sv
 rtl/pdurx/cw_pdurx_parse.sv
 rtl/pdurx/cw_pdurx_check.sv
 rtl/pdurx/cw_pdurx_place.sv
-rtl/pdurx/cw_pdurx_reject.sv
 rtl/pdurx/cw_pdurx.sv

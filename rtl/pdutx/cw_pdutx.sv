@@ -17,10 +17,7 @@ module cw_pdutx
            cw_msg_if.rx        tx_acked,
            cw_msg_if.tx        tx_done,
            cw_msg_if.rx        conn_cmd,
-    // Never blocks, pdurx always takes it
-    // verilator lint_off UNUSEDSIGNAL
-           cw_msg_if.tx        reject_sent,
-    // verilator lint_on UNUSEDSIGNAL
+           cw_msg_if.rx        reject_header,
            cw_ctx_if.client    pdu_tx,
            cw_ctx_if.client    task_tx,
            cw_ctx_if.client    task_cmd,
@@ -52,13 +49,17 @@ module cw_pdutx
       .count     (erl_count)
   );
 
-  // Status replays go to the header reads, other erl work to the lists
+  // Status replays and Rejects go to the header buffers, other erl work to the lists
   logic replay_work;
+  logic reject_work;
   logic replay_ready;
+  logic reject_ready;
   logic erl_list_ready;
 
   assign replay_work = erl_head.kind == TXW_STATUS_REPLAY;
-  assign erl_head_ready = replay_work ? replay_ready : erl_list_ready;
+  assign reject_work = erl_head.kind == TXW_REJECT;
+  assign erl_head_ready = replay_work ? replay_ready : reject_work ? reject_ready : erl_list_ready;
+  assign reject_header.ready = reject_ready;
 
   // Work lists
   logic                       fw_item_valid;
@@ -143,7 +144,7 @@ module cw_pdutx
       .task_valid    (task_work.valid),
       .task_ready    (task_work.ready),
       .task_data     (task_work.data),
-      .erl_valid     (erl_head_valid && !replay_work),
+      .erl_valid     (erl_head_valid && !replay_work && !reject_work),
       .erl_ready     (erl_list_ready),
       .erl_data      (erl_head),
       .fw_valid      (fw_item_valid),
@@ -176,6 +177,10 @@ module cw_pdutx
       .replay_valid    (erl_head_valid && replay_work),
       .replay_ready    (replay_ready),
       .replay_data     (erl_head),
+      .reject_valid    (erl_head_valid && reject_work && reject_header.valid),
+      .reject_ready    (reject_ready),
+      .reject_work     (erl_head),
+      .reject_bhs      (reject_header.data.bhs),
       .writes_open     (slot_writes.data),
       .rd_req_valid    (dma_rd.req_valid),
       .rd_req_ready    (dma_rd.req_ready),
@@ -231,8 +236,6 @@ module cw_pdutx
       .fw_release       (fw_release),
       .fw_release_buffer(fw_release_buffer),
       .fw_counted       (fw_counted),
-      .reject_sent_valid(reject_sent.valid),
-      .reject_sent      (reject_sent.data),
       .pdu_write_valid  (pdu_write_valid),
       .pdu_write_ready  (pdu_write_ready),
       .pdu_write_index  (pdu_write_index),

@@ -20,8 +20,6 @@ module cw_pdutx_build
     output logic                        fw_release,
     output fw_buffer_t                  fw_release_buffer,
     output logic                        fw_counted,
-    output logic                        reject_sent_valid,
-    output reject_sent_t                reject_sent,
     // context write-backs
     output logic                        pdu_write_valid,
     input  logic                        pdu_write_ready,
@@ -121,8 +119,6 @@ module cw_pdutx_build
     logic         fw_release;
     logic         fw_counted;
     fw_buffer_t   fw_buffer;
-    logic         reject;
-    reject_sent_t reject_data;
   } commit_t;
 
   // Context words travel whole, and each PDU kind reads a few of their fields
@@ -368,9 +364,12 @@ module cw_pdutx_build
         s2_next.data_len  = item.kind == TXW_NOP_REPLY ? item.length : '0;
         s2_next.data_addr = item.data_addr;
       end
+      // The rejected header follows the Reject's slot in its status ring entry
       PDU_REJECT: begin
-        s2_next.data_len  = item.length != '0 ? item.length : pdu_len_t'(BhsBytes);
-        s2_next.data_addr = item.data_addr;
+        s2_next.data_len  = pdu_len_t'(BhsBytes);
+        s2_next.data_addr = cfg.status_ring_base + addr_t'(RejectHeaderOffset) +
+            (addr_t'({s1_q.bundle.step.conn, pdu.stat_sn[StatusRingShift-1:0]}) <<
+             StatusEntryShift);
       end
       PDU_FIRMWARE: begin
         s2_next.data_len  = item.length;
@@ -378,7 +377,7 @@ module cw_pdutx_build
       end
       PDU_NONE, PDU_R2T: begin
         s2_next.data_len  = '0;
-        s2_next.data_addr = item.kind == TXW_RECORD_FREE ? item.data_addr : '0;
+        s2_next.data_addr = '0;
       end
       default: begin
         s2_next.data_len  = '0;
@@ -615,29 +614,15 @@ module cw_pdutx_build
         c_next.finish.pop = s2_q.item_done;
         c_next.finish.update = !s2_q.item_done;
         c_next.finish.item = s2_q.item_next;
-        c_next.fw_release = item.kind == TXW_FIRMWARE;
+        c_next.fw_release = item.kind inside {TXW_FIRMWARE, TXW_REJECT};
         c_next.fw_counted = item.kind == TXW_FIRMWARE && !item.status_replay;
         c_next.fw_buffer = item.fw_buffer;
-        c_next.reject = s2_q.pdu_kind == PDU_REJECT ||
-            (item.kind == TXW_RECORD_FREE && !step.discard);
       end
       default: begin
       end
     endcase
     c_next.finish.conn = step.conn;
     c_next.finish.item_index = step.item_index;
-
-    // Name the reject record by its place in the connection's control area
-    c_next.reject_data.conn = step.conn;
-    c_next.reject_data.record = reject_record_t'(ControlAreaShift'(
-        s2_q.data_addr[ControlAreaShift-1:0] - cfg.control_base[ControlAreaShift-1:0] -
-        ControlAreaShift'(RejectRecordBase)) >> RejectRecordShift);
-    c_next.reject_data.stat_sn = s2_q.stat_sn_used;
-
-    // Free a SNACK's record with the newest StatSN sent, which keeps the reported StatSNs in order
-    if (item.kind == TXW_RECORD_FREE) begin
-      c_next.reject_data.stat_sn = pdu.stat_sn - 32'd1;
-    end
 
     // Task transmit entry, started afresh by a new completion
     task_old = s2_q.bundle.task_tx;
@@ -687,6 +672,8 @@ module cw_pdutx_build
     c_next.slot_job.contents.status_bearing = s2_q.advance;
     c_next.slot_job.contents.last_of_task = s2_q.task_final;
     c_next.slot_job.contents.slot_len_pad = 8'(pad_bytes(s2_q.data_len[1:0]));
+    c_next.slot_job.header_copy = s2_q.pdu_kind == PDU_REJECT;
+    c_next.slot_job.header = fw_bhs;
 
     // Credit back at status, and R2T notices
     c_next.done = step.kind == STEP_BUILD && (s2_q.task_final || s2_q.pdu_kind == PDU_R2T);
@@ -755,8 +742,6 @@ module cw_pdutx_build
   assign fw_release = c_complete && c_q.fw_release;
   assign fw_release_buffer = c_q.fw_buffer;
   assign fw_counted = c_q.fw_counted;
-  assign reject_sent_valid = c_complete && c_q.reject;
-  assign reject_sent = c_q.reject_data;
 
   assign busy = s1_valid_q || s2_valid_q || c_valid_q;
 

@@ -17,6 +17,11 @@ module cw_pdutx_fwread
     output logic                           replay_ready,
     input  tx_work_t                       replay_data,
     input  logic           [ConnCount-1:0] writes_open,
+    // Rejects from erl with the header they carry
+    input  logic                           reject_valid,
+    output logic                           reject_ready,
+    input  tx_work_t                       reject_work,
+    input  logic           [ BhsWidth-1:0] reject_bhs,
     // header reads
     output logic                           rd_req_valid,
     input  logic                           rd_req_ready,
@@ -89,6 +94,9 @@ module cw_pdutx_fwread
   pdu_len_t                        replay_data_len_q;
   logic                            replay_match_q;
   logic                            done_drop;
+  logic                            take_reject;
+  logic                            done_reject_q;
+  tx_work_t                        done_work_q;
 
   // Pick the lowest free header buffer
   always_comb begin
@@ -102,8 +110,14 @@ module cw_pdutx_fwread
     end
   end
 
+  // A Reject needs no read, so it takes a buffer and the output register directly. It goes
+  // ahead of a new read, and it waits while a read finishes.
+  assign take_reject = enable && reject_valid && free_available && !done_valid_q && !last_beat;
+  assign reject_ready = take_reject;
+
   // Take a submission when a buffer and a pending place are free, firmware and replays in turn
-  assign request_ready = enable && !req_valid_q && free_available && pending_push_ready;
+  assign request_ready = enable && !req_valid_q && free_available && pending_push_ready &&
+      !take_reject;
   assign take_pdu = request_ready && pdu_valid && !(replay_valid && replay_turn_q);
   // A replay waits while a status copy of its connection may still be on its way to DRAM
   assign replay_clear = !writes_open[replay_data.conn];
@@ -205,7 +219,7 @@ module cw_pdutx_fwread
       if (rd_rsp_valid && rd_rsp_ready) begin
         beat_q <= rd_rsp.last ? '0 : beat_q + 1'b1;
       end
-      if (last_beat) begin
+      if (last_beat || take_reject) begin
         done_valid_q <= 1'b1;
       end else if (item_ready || done_drop) begin
         done_valid_q <= 1'b0;
@@ -219,10 +233,17 @@ module cw_pdutx_fwread
     end
     if (last_beat) begin
       done_q <= pending_head;
+      done_reject_q <= 1'b0;
       buffer_q[pending_head.buffer] <= BhsWidth'(gathered >> (pending_head.pdu.addr[3:0] * 8));
       replay_data_addr_q <= entry.data_addr;
       replay_data_len_q <= entry.data_len;
       replay_match_q <= entry_match;
+    end
+    if (take_reject) begin
+      done_q <= '{pdu: '0, replay: 1'b0, stat_sn: '0, buffer: free_buffer};
+      done_reject_q <= 1'b1;
+      done_work_q <= reject_work;
+      buffer_q[free_buffer] <= reject_bhs;
     end
   end
 
@@ -247,6 +268,18 @@ module cw_pdutx_fwread
       item.fill_cmd_sn = 1'b1;
       item.status_replay = 1'b1;
     end
+
+    // A Reject keeps its work item, and its header waits in the buffer
+    if (done_reject_q) begin
+      item = '0;
+      item.kind = TXW_REJECT;
+      item.conn = done_work_q.conn;
+      item.task_index = done_work_q.task_index;
+      item.itt = done_work_q.itt;
+      item.reason = done_work_q.reason;
+      item.length = pdu_len_t'(BhsBytes);
+      item.fw_buffer = done_q.buffer;
+    end
   end
   assign item_valid = done_valid_q && !done_drop;
 
@@ -255,7 +288,7 @@ module cw_pdutx_fwread
       used_q <= '0;
     end else begin
       for (int unsigned index = 0; index < FwBufferCount; index++) begin
-        if (accept && free_buffer == fw_buffer_t'(index)) begin
+        if ((accept || take_reject) && free_buffer == fw_buffer_t'(index)) begin
           used_q[index] <= 1'b1;
         end else if (release_valid && release_buffer == fw_buffer_t'(index)) begin
           used_q[index] <= 1'b0;
@@ -268,7 +301,7 @@ module cw_pdutx_fwread
 
   // A replay reads only the connection and StatSN of its request, and a few fields of its entry
   logic unused_fields;
-  assign unused_fields = ^{replay_data, done_q.stat_sn, entry};
+  assign unused_fields = ^{replay_data, done_q.stat_sn, entry, done_work_q};
 
   assign bhs = buffer_q[bhs_select];
   assign busy = req_valid_q || pending_count != '0 || done_valid_q;

@@ -22,6 +22,7 @@ package cw_pdutx_pkg;
   localparam int unsigned SlotShift = 6;
   // A status ring entry has room for the header that a Reject carries after its slot
   localparam int unsigned StatusEntryShift = 7;
+  localparam int unsigned RejectHeaderOffset = TxSlotBytes;
   localparam int unsigned StatusRingShift = 8;
   localparam int unsigned SenseShift = 6;
   localparam int unsigned SenseLengthBytes = 2;
@@ -96,13 +97,15 @@ package cw_pdutx_pkg;
 
   // Slot write and hint
   typedef struct packed {
-    conn_t       conn;
-    logic [15:0] slot;
-    addr_t       slot_addr;
-    logic        status_copy;
-    addr_t       status_addr;
-    seq_t        stream_end;
-    tx_slot_t    contents;
+    conn_t               conn;
+    logic [15:0]         slot;
+    addr_t               slot_addr;
+    logic                status_copy;
+    addr_t               status_addr;
+    seq_t                stream_end;
+    tx_slot_t            contents;
+    logic                header_copy;
+    logic [BhsWidth-1:0] header;
   } slot_job_t;
 
   // Task completions waiting for TCP acknowledgement

@@ -33,13 +33,19 @@ module cw_pdutx_slot
 );
 
   localparam int unsigned SlotBeats = TxSlotBytes / AxiStrbWidth;
+  localparam int unsigned EntryBytes = 1 << StatusEntryShift;
+  localparam int unsigned EntryBeats = EntryBytes / AxiStrbWidth;
+  localparam int unsigned BeatWidth = $clog2(EntryBeats);
   localparam int unsigned WaitDepth = 8;
   localparam int unsigned OpenWidth = $clog2(WaitDepth + 2);
 
-  typedef enum logic [1:0] {
-    WRITE_IDLE    = 2'd0,
-    WRITE_REQUEST = 2'd1,
-    WRITE_DATA    = 2'd2
+  typedef enum logic [2:0] {
+    WRITE_IDLE    = 3'd0,
+    WRITE_REQUEST = 3'd1,
+    WRITE_DATA    = 3'd2,
+    ENTRY_REQUEST = 3'd3,
+    ENTRY_DATA    = 3'd4,
+    ENTRY_WAIT    = 3'd5
   } write_state_e;
 
   typedef struct packed {
@@ -49,6 +55,9 @@ module cw_pdutx_slot
     addr_t    status_addr;
     tx_slot_t contents;
   } write_job_t;
+
+  // A Reject's status entry holds its slot, then the header it carries, then zeros
+  localparam int unsigned EntryWidth = 8 * EntryBytes;
 
   typedef struct packed {
     logic  status_copy;
@@ -61,7 +70,10 @@ module cw_pdutx_slot
   write_state_e                           state_q;
   write_job_t                             job_q;
   logic                                   copy_q;
-  logic         [  $clog2(SlotBeats)-1:0] beat_q;
+  logic         [          BeatWidth-1:0] beat_q;
+  logic                                   entry_written_q;
+  logic         [         EntryWidth-1:0] entry;
+  logic                                   writer_drained;
   logic                                   start;
   logic                                   data_last;
   logic                                   job_written;
@@ -72,7 +84,7 @@ module cw_pdutx_slot
   logic         [                    4:0] dones_q;
   logic         [                    1:0] dones_needed;
   logic                                   retire;
-  logic         [          OpenWidth-1:0] open_q       [ConnCount];
+  logic         [          OpenWidth-1:0] open_q          [ConnCount];
 
   cw_fifo #(
       .Width($bits(slot_job_t)),
@@ -91,33 +103,64 @@ module cw_pdutx_slot
 
   // Hand the slot to tcptx as its write starts. tcptx sends a first transmission from the hint
   // and holds every DRAM access to the slots of the connection until writes_open drops, so
-  // no read and no digest write-back can pass the slot write.
-  assign hint_valid = state_q == WRITE_IDLE && queue_valid && wait_ready;
+  // no read and no digest write-back can pass the slot write. tcptx fetches a Reject's data
+  // from its status entry without that check, so the entry is written and completed first.
+  assign hint_valid = state_q == WRITE_IDLE && queue_valid && wait_ready &&
+      (!queue_head.header_copy || entry_written_q);
   assign start = hint_valid && hint_ready;
+  assign writer_drained = wait_count == '0 && dones_q == '0;
+  assign entry = EntryWidth'({queue_head.header, queue_head.contents});
   assign hint.conn = queue_head.conn;
   assign hint.slot = queue_head.slot;
   assign hint.stream_end = queue_head.stream_end;
   assign hint.contents = queue_head.contents;
 
   // Write the slot, then its status ring copy, one request and four beats each
-  assign data_last = wr_data_valid && wr_data_ready && beat_q == ($clog2(
-      SlotBeats
-  ))'(SlotBeats - 1);
+  assign data_last = state_q == WRITE_DATA && wr_data_valid && wr_data_ready &&
+      beat_q == BeatWidth'(SlotBeats - 1);
   assign job_written = data_last && !(copy_q && job_q.status_copy);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q <= WRITE_IDLE;
-      beat_q  <= '0;
-      copy_q  <= 1'b0;
+      beat_q <= '0;
+      copy_q <= 1'b0;
+      entry_written_q <= 1'b0;
     end else begin
       case (state_q)
         WRITE_IDLE: begin
           if (start) begin
             state_q <= WRITE_REQUEST;
-            copy_q  <= 1'b0;
+            copy_q <= 1'b0;
+            entry_written_q <= 1'b0;
+          end else if (queue_valid && queue_head.header_copy && !entry_written_q &&
+                       writer_drained) begin
+            state_q <= ENTRY_REQUEST;
           end
         end
+
+        // Write a Reject's status entry and wait for its completion
+        ENTRY_REQUEST: begin
+          if (wr_req_ready) begin
+            state_q <= ENTRY_DATA;
+            beat_q  <= '0;
+          end
+        end
+        ENTRY_DATA: begin
+          if (wr_data_valid && wr_data_ready) begin
+            beat_q <= beat_q + 1'b1;
+            if (beat_q == BeatWidth'(EntryBeats - 1)) begin
+              state_q <= ENTRY_WAIT;
+            end
+          end
+        end
+        ENTRY_WAIT: begin
+          if (dones_q != '0) begin
+            state_q <= WRITE_IDLE;
+            entry_written_q <= 1'b1;
+          end
+        end
+
         WRITE_REQUEST: begin
           if (wr_req_ready) begin
             state_q <= WRITE_DATA;
@@ -147,24 +190,32 @@ module cw_pdutx_slot
       job_q <= '{
           conn: queue_head.conn,
           slot_addr: queue_head.slot_addr,
-          status_copy: queue_head.status_copy,
+          status_copy: queue_head.status_copy && !queue_head.header_copy,
           status_addr: queue_head.status_addr,
           contents: queue_head.contents
       };
     end
   end
 
-  assign wr_req_valid = state_q == WRITE_REQUEST;
-  assign wr_req.addr = copy_q ? job_q.status_addr : job_q.slot_addr;
-  assign wr_req.len = dma_len_t'(TxSlotBytes);
-  assign wr_req.tag = '0;
-  assign wr_req.region = copy_q ? REGION_STATUS_RING : REGION_TX_RING;
-  assign wr_req.conn = job_q.conn;
+  // The entry write reads the queue head, which stays in place until the slot starts
+  logic entry_phase;
 
-  assign wr_data_valid = state_q == WRITE_DATA;
-  assign wr_data.data = job_q.contents[{beat_q, 7'd0}+:AxiDataWidth];
+  assign entry_phase = state_q == ENTRY_REQUEST || state_q == ENTRY_DATA;
+  assign wr_req_valid = state_q == WRITE_REQUEST || state_q == ENTRY_REQUEST;
+  assign wr_req.addr = entry_phase ? queue_head.status_addr :
+      copy_q ? job_q.status_addr : job_q.slot_addr;
+  assign wr_req.len = dma_len_t'(entry_phase ? EntryBytes : TxSlotBytes);
+  assign wr_req.tag = '0;
+  assign wr_req.region = (entry_phase || copy_q) ? REGION_STATUS_RING : REGION_TX_RING;
+  assign wr_req.conn = entry_phase ? queue_head.conn : job_q.conn;
+
+  assign wr_data_valid = state_q == WRITE_DATA || state_q == ENTRY_DATA;
+  assign wr_data.data = entry_phase ? entry[{beat_q, 7'd0}+:AxiDataWidth] :
+      job_q.contents[{beat_q[$clog2(
+      SlotBeats
+  )-1:0], 7'd0}+:AxiDataWidth];
   assign wr_data.strb = '1;
-  assign wr_data.last = beat_q == ($clog2(SlotBeats))'(SlotBeats - 1);
+  assign wr_data.last = beat_q == BeatWidth'((entry_phase ? EntryBeats : SlotBeats) - 1);
 
   // Match each slot with the done of its writes, in request order
   cw_fifo #(
@@ -189,7 +240,8 @@ module cw_pdutx_slot
     if (!rst_n) begin
       dones_q <= '0;
     end else begin
-      dones_q <= dones_q + 5'(wr_done_valid) - (retire ? 5'(dones_needed) : 5'd0);
+      dones_q <= dones_q + 5'(wr_done_valid) - (retire ? 5'(dones_needed) : 5'd0) -
+          5'(state_q == ENTRY_WAIT && dones_q != '0);
     end
   end
 

@@ -832,11 +832,10 @@ package cw_pkg;
     conn_t       conn;
     task_t       task_index;
     logic        task_valid;
-    addr_t       header_addr;
     logic [BhsWidth-1:0] bhs;
   } rx_error_t;
 
-  // Control area of a connection: login slot at 0, reject records at 12 KiB, ping area at 16 KiB
+  // Control area of a connection: login slot at 0, ping area at 16 KiB
   localparam int unsigned ControlAreaShift = 15;
   localparam int unsigned HeaderRecordBytes = 64;
   localparam int unsigned LoginDataOffset = HeaderRecordBytes;
@@ -844,18 +843,11 @@ package cw_pkg;
   localparam int unsigned PingAreaOffset = 16384;
   localparam int unsigned PingAreaBytes = 16384;
 
-  // Reject records, owned by pdurx
-  localparam int unsigned RejectRecords = 4;
-  localparam int unsigned RejectRecordShift = 6;
-  localparam int unsigned RejectRecordBase = 12288;
-  typedef logic [$clog2(RejectRecords)-1:0] reject_record_t;
-
-  // Reject built, pdutx to pdurx
+  // Rejected header, erl to pdutx, one for every TXW_REJECT on the erl work queue
   typedef struct packed {
-    conn_t          conn;
-    reject_record_t record;
-    sn_t            stat_sn;
-  } reject_sent_t;
+    conn_t               conn;
+    logic [BhsWidth-1:0] bhs;
+  } reject_header_t;
 
   // Transmit work, task and erl to pdutx
   typedef enum logic [3:0] {
@@ -870,8 +862,7 @@ package cw_pkg;
     TXW_STATUS_RESEND = 4'd8,
     TXW_RECOVERY_R2T  = 4'd9,
     TXW_FIRMWARE      = 4'd10,
-    TXW_STATUS_REPLAY = 4'd11,
-    TXW_RECORD_FREE   = 4'd12
+    TXW_STATUS_REPLAY = 4'd11
   } tx_work_kind_e;
 
   typedef struct packed {

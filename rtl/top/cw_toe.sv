@@ -410,8 +410,8 @@ module cw_toe
       .rst_n(rst_n)
   );
   cw_msg_if #(
-      .T(reject_sent_t)
-  ) reject_sent (
+      .T(reject_header_t)
+  ) reject_header (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -725,14 +725,13 @@ module cw_toe
   assign unit_wake[UNIT_CTX] = ctx_access_req.valid | (|ctx_request_valid);
   assign unit_wake[UNIT_PDURX] = rx_chunk.valid | hdr_rsp.valid | conn_cmd_pdurx.valid |
       erl_pdurx_cmd.valid | pdu_rx_own.rsp_valid | conn_cfg_pdurx.rsp_valid |
-      sess_cfg_pdurx.rsp_valid | task_cmd_pdurx.rsp_valid | dma_wr_pdurx.done_valid |
-      reject_sent.valid;
+      sess_cfg_pdurx.rsp_valid | task_cmd_pdurx.rsp_valid | dma_wr_pdurx.done_valid;
   assign unit_wake[UNIT_TASK] = hdr_req.valid | pdu_end.valid | tx_done.valid |
       fw_completion.valid | cq_doorbell.valid | recover.valid | sess_seq_own.rsp_valid |
       task_cmd_own.rsp_valid | sess_cfg_task.rsp_valid | task_tx_task.rsp_valid |
       dma_rd_task.rsp_valid | dma_wr_task.done_valid;
-  assign unit_wake[UNIT_PDUTX] = task_work.valid | erl_work.valid | fw_pdu.valid |
-      tx_acked.valid | conn_cmd_pdutx.valid | pdu_tx_own.rsp_valid | task_tx_own.rsp_valid |
+  assign unit_wake[UNIT_PDUTX] = task_work.valid | erl_work.valid | reject_header.valid |
+      fw_pdu.valid | tx_acked.valid | conn_cmd_pdutx.valid | pdu_tx_own.rsp_valid | task_tx_own.rsp_valid |
       task_cmd_pdutx.rsp_valid | sess_cfg_pdutx.rsp_valid | sess_seq_pdutx.rsp_valid |
       conn_cfg_pdutx.rsp_valid | dma_rd_pdutx.rsp_valid | dma_wr_pdutx.done_valid;
   assign unit_wake[UNIT_ERL] = rx_error.valid | fw_erl_cmd.valid | tcprx_event.valid |
@@ -932,25 +931,24 @@ module cw_toe
   );
 
   cw_pdurx u_pdurx (
-      .clk        (unit_clk[UNIT_PDURX]),
-      .rst_n      (rst_n),
-      .cfg        (cfg_bus),
-      .busy       (unit_busy[UNIT_PDURX]),
-      .rx_chunk   (rx_chunk),
-      .hdr_req    (hdr_req),
-      .hdr_rsp    (hdr_rsp),
-      .pdu_end    (pdu_end),
-      .rx_error   (rx_error),
-      .fw_header  (fw_header),
-      .conn_cmd   (conn_cmd_pdurx),
-      .erl_cmd    (erl_pdurx_cmd),
-      .stopped    (pdurx_stopped),
-      .reject_sent(reject_sent),
-      .pdu_rx     (pdu_rx_own),
-      .conn_cfg   (conn_cfg_pdurx),
-      .sess_cfg   (sess_cfg_pdurx),
-      .task_cmd   (task_cmd_pdurx),
-      .dma_wr     (dma_wr_pdurx)
+      .clk      (unit_clk[UNIT_PDURX]),
+      .rst_n    (rst_n),
+      .cfg      (cfg_bus),
+      .busy     (unit_busy[UNIT_PDURX]),
+      .rx_chunk (rx_chunk),
+      .hdr_req  (hdr_req),
+      .hdr_rsp  (hdr_rsp),
+      .pdu_end  (pdu_end),
+      .rx_error (rx_error),
+      .fw_header(fw_header),
+      .conn_cmd (conn_cmd_pdurx),
+      .erl_cmd  (erl_pdurx_cmd),
+      .stopped  (pdurx_stopped),
+      .pdu_rx   (pdu_rx_own),
+      .conn_cfg (conn_cfg_pdurx),
+      .sess_cfg (sess_cfg_pdurx),
+      .task_cmd (task_cmd_pdurx),
+      .dma_wr   (dma_wr_pdurx)
   );
 
   cw_task u_task (
@@ -981,28 +979,28 @@ module cw_toe
   );
 
   cw_pdutx u_pdutx (
-      .clk        (unit_clk[UNIT_PDUTX]),
-      .rst_n      (rst_n),
-      .cfg        (cfg_bus),
-      .busy       (unit_busy[UNIT_PDUTX]),
-      .fw_sent    (fw_pdu_sent),
-      .task_work  (task_work),
-      .erl_work   (erl_work),
-      .fw_pdu     (fw_pdu),
-      .tx_hint    (tx_hint),
-      .slot_writes(slot_writes),
-      .tx_acked   (tx_acked),
-      .tx_done    (tx_done),
-      .conn_cmd   (conn_cmd_pdutx),
-      .reject_sent(reject_sent),
-      .pdu_tx     (pdu_tx_own),
-      .task_tx    (task_tx_own),
-      .task_cmd   (task_cmd_pdutx),
-      .sess_cfg   (sess_cfg_pdutx),
-      .sess_seq   (sess_seq_pdutx),
-      .conn_cfg   (conn_cfg_pdutx),
-      .dma_rd     (dma_rd_pdutx),
-      .dma_wr     (dma_wr_pdutx)
+      .clk          (unit_clk[UNIT_PDUTX]),
+      .rst_n        (rst_n),
+      .cfg          (cfg_bus),
+      .busy         (unit_busy[UNIT_PDUTX]),
+      .fw_sent      (fw_pdu_sent),
+      .task_work    (task_work),
+      .erl_work     (erl_work),
+      .fw_pdu       (fw_pdu),
+      .tx_hint      (tx_hint),
+      .slot_writes  (slot_writes),
+      .tx_acked     (tx_acked),
+      .tx_done      (tx_done),
+      .conn_cmd     (conn_cmd_pdutx),
+      .reject_header(reject_header),
+      .pdu_tx       (pdu_tx_own),
+      .task_tx      (task_tx_own),
+      .task_cmd     (task_cmd_pdutx),
+      .sess_cfg     (sess_cfg_pdutx),
+      .sess_seq     (sess_seq_pdutx),
+      .conn_cfg     (conn_cfg_pdutx),
+      .dma_rd       (dma_rd_pdutx),
+      .dma_wr       (dma_wr_pdutx)
   );
 
   // erl watches the AXI error reports too, and never blocks them
@@ -1021,6 +1019,7 @@ module cw_toe
       .pdurx_stopped(pdurx_stopped),
       .axi_error    (dma_error_erl),
       .tx_work      (erl_work),
+      .reject_header(reject_header),
       .recover      (recover),
       .tcptx_cmd    (erl_tcptx_cmd),
       .pdurx_cmd    (erl_pdurx_cmd),

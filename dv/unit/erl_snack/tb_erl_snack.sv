@@ -69,6 +69,12 @@ module tb_erl_snack;
       .rst_n(rst_n)
   );
   cw_msg_if #(
+      .T(reject_header_t)
+  ) reject_header (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  cw_msg_if #(
       .T(recover_t)
   ) recover (
       .clk  (clk),
@@ -142,6 +148,7 @@ module tb_erl_snack;
       .pdurx_stopped(pdurx_stopped),
       .axi_error    (axi_error),
       .tx_work      (tx_work),
+      .reject_header(reject_header),
       .recover      (recover),
       .tcptx_cmd    (tcptx_cmd),
       .pdurx_cmd    (pdurx_cmd),
@@ -197,12 +204,11 @@ module tb_erl_snack;
     tx_work_kind_e kind;
     conn_t         conn;
     sn_t           sn;
-    addr_t         data_addr;
   } expect_t;
 
   expect_t expected[$];
+  reject_header_t expected_headers[$];
   int replays = 0;
-  int frees = 0;
   int rejects = 0;
   int acks = 0;
 
@@ -217,14 +223,13 @@ module tb_erl_snack;
     return 1'b0;
   endfunction
 
-  task automatic model(int conn, logic [3:0] kind, sn_t exp, sn_t beg, sn_t run, addr_t header,
-                       output bit needs_record);
+  task automatic model(int conn, logic [3:0] kind, sn_t exp, sn_t beg, sn_t run,
+                       logic [BhsWidth-1:0] bhs);
     logic [1:0] level;
     int         count;
     bit         good;
     sn_t        walk;
     level = level_of_session[session_of(conn)];
-    needs_record = 1'b0;
     if (level != 0 && kind == SNACK_DATA_ACK) begin
       acks++;
       return;
@@ -248,16 +253,12 @@ module tb_erl_snack;
     end
     if (good) begin
       for (int index = 0; index < count; index++) begin
-        expected.push_back('{TXW_STATUS_REPLAY, conn_t'(conn), beg + sn_t'(index), '0});
+        expected.push_back('{TXW_STATUS_REPLAY, conn_t'(conn), beg + sn_t'(index)});
         replays++;
       end
-      if (header != '0) begin
-        expected.push_back('{TXW_RECORD_FREE, conn_t'(conn), '0, header});
-        frees++;
-      end
     end else begin
-      needs_record = 1'b1;
-      expected.push_back('{TXW_REJECT, conn_t'(conn), '0, header});
+      expected.push_back('{TXW_REJECT, conn_t'(conn), '0});
+      expected_headers.push_back('{conn: conn_t'(conn), bhs: bhs});
       rejects++;
     end
   endtask
@@ -274,15 +275,28 @@ module tb_erl_snack;
         want = expected.pop_front();
         if (tx_work.data.kind != want.kind || tx_work.data.conn != want.conn ||
             (want.kind == TXW_STATUS_REPLAY && tx_work.data.sn != want.sn) ||
-            (want.kind != TXW_STATUS_REPLAY && tx_work.data.data_addr != want.data_addr) ||
             (want.kind == TXW_REJECT && (tx_work.data.reason != 8'(REJECT_PROTOCOL) ||
                                          tx_work.data.length != offset_t'(BhsBytes)))) begin
-          $error(
-              "tx_work kind %0d conn %0d sn %0h addr %0h, expected kind %0d conn %0d sn %0h addr %0h",
-              tx_work.data.kind, tx_work.data.conn, tx_work.data.sn, tx_work.data.data_addr,
-              want.kind, want.conn, want.sn, want.data_addr);
+          $error("tx_work kind %0d conn %0d sn %0h, expected kind %0d conn %0d sn %0h",
+                 tx_work.data.kind, tx_work.data.conn, tx_work.data.sn, want.kind, want.conn,
+                 want.sn);
           errors++;
         end
+      end
+    end
+
+    // Check that each Reject's header is the rejected SNACK, in Reject order
+    if (rst_n && reject_header.valid && reject_header.ready) begin
+      if (expected_headers.size() == 0) begin
+        $error("rejected header for conn %0d without a Reject", reject_header.data.conn);
+        errors++;
+      end else if (reject_header.data != expected_headers[0]) begin
+        $error("rejected header for conn %0d differs from the SNACK of conn %0d",
+               reject_header.data.conn, expected_headers[0].conn);
+        errors++;
+        void'(expected_headers.pop_front());
+      end else begin
+        void'(expected_headers.pop_front());
       end
     end
     if (rst_n && (recover.valid || tcptx_cmd.valid || pdurx_cmd.valid || event_out.valid)) begin
@@ -293,9 +307,10 @@ module tb_erl_snack;
   end
 
 
-  // Drain tx_work with random stalls
+  // Drain tx_work and the rejected headers with random stalls
   always @(posedge clk) begin
     tx_work.ready <= ($urandom_range(99) >= stall_percent);
+    reject_header.ready <= ($urandom_range(99) >= stall_percent);
   end
   assign recover.ready   = 1'b1;
   assign tcptx_cmd.ready = 1'b1;
@@ -340,8 +355,6 @@ module tb_erl_snack;
     sn_t             exp;
     sn_t             beg;
     sn_t             run;
-    addr_t           header;
-    bit              needs_record;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("snacks=%d", snack_count)) snack_count = 200;
@@ -404,45 +417,37 @@ module tb_erl_snack;
       pick = $urandom_range(0, 9);
       run = pick < 3 ?
           '0 : (pick < 8 ? sn_t'($urandom_range(1, 4)) : sn_t'($urandom_range(0, 300)));
-      header = addr_t'(40'h02_0000_07C0) + (addr_t'($urandom_range(0, 15)) << 11);
-      if ($urandom_range(0, 9) == 0) header = '0;
-      model(conn, kind, exp, beg, run, header, needs_record);
-
-      // A Reject always has its record in this test
-      if (needs_record && header == '0) begin
-        header = addr_t'(40'h02_0000_07C0);
-        void'(expected.pop_back());
-        expected.push_back('{TXW_REJECT, conn_t'(conn), '0, header});
-      end
-
       error = '0;
       error.kind = RXERR_SNACK;
       error.conn = conn_t'(conn);
       error.task_index = task_t'(session_of(conn));
-      error.header_addr = header;
       error.bhs = '0;
       error.bhs[7:0] = {2'b00, OP_SNACK_REQ};
       error.bhs[15:8] = {4'h8, 4'(kind)};
+      error.bhs = put(error.bhs, 16, $urandom());
       error.bhs = put(error.bhs, 28, exp);
       error.bhs = put(error.bhs, 40, beg);
       error.bhs = put(error.bhs, 44, run);
+      model(conn, kind, exp, beg, run, error.bhs);
       send_error(error);
       if (number % 100 == 99) $display("tb_erl_snack: %0d SNACKs sent, cycle %0d", number + 1, cycle);
     end
 
     // Wait for the last work
-    for (int wait_cycles = 0; expected.size() != 0 && wait_cycles < 100000; wait_cycles++) begin
+    for (int wait_cycles = 0;
+         (expected.size() != 0 || expected_headers.size() != 0) && wait_cycles < 100000;
+         wait_cycles++) begin
       @(posedge clk);
     end
     repeat (20) @(posedge clk);
 
-    $display("tb_erl_snack: %0d replays, %0d record frees, %0d Rejects, %0d DataACKs", replays, frees,
-             rejects, acks);
-    if (expected.size() != 0) begin
-      $error("%0d expected tx_work never came", expected.size());
+    $display("tb_erl_snack: %0d replays, %0d Rejects, %0d DataACKs", replays, rejects, acks);
+    if (expected.size() != 0 || expected_headers.size() != 0) begin
+      $error("%0d expected tx_work and %0d rejected headers never came", expected.size(),
+             expected_headers.size());
       errors++;
     end
-    if (replays == 0 || frees == 0 || rejects == 0 || acks == 0) begin
+    if (replays == 0 || rejects == 0 || acks == 0) begin
       $error("a case was never exercised");
       errors++;
     end

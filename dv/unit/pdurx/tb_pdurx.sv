@@ -9,7 +9,6 @@ module tb_pdurx;
   localparam addr_t ControlBase = 40'h02_0000_0000;
   localparam longint ControlArea = 32768;
   localparam longint LoginData = 64;
-  localparam longint RecordBase = 12288;
   localparam int RecordOffset = (1 << TaskShift) - 64;
 
   // Knobs
@@ -87,12 +86,6 @@ module tb_pdurx;
       .clk  (clk),
       .rst_n(rst_n)
   );
-  cw_msg_if #(
-      .T(reject_sent_t)
-  ) reject_sent (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
   cw_ctx_if #(
       .T(pdu_rx_ctx_t),
       .Depth(ConnCount)
@@ -141,17 +134,12 @@ module tb_pdurx;
       .conn_cmd   (conn_cmd),
       .erl_cmd    (erl_cmd),
       .stopped    (stopped),
-      .reject_sent(reject_sent),
       .pdu_rx     (pdu_rx),
       .conn_cfg   (conn_cfg),
       .sess_cfg   (sess_cfg),
       .task_cmd   (task_cmd),
       .dma_wr     (dma_wr)
   );
-
-  // No Reject is reported sent, so reject records are never freed
-  assign reject_sent.valid = 1'b0;
-  assign reject_sent.data  = '0;
 
   // Configuration
   always_comb begin
@@ -249,46 +237,13 @@ module tb_pdurx;
   bit           byte_written           [longint];
   bit           byte_done              [longint];
 
-  // Reject records, written by the unit and claimed by the error that names them
-  int           records_used           [NumConns];
-  int           checked_records;
-  byte unsigned record_value           [longint];
-  bit           record_done            [longint];
+  // Errors that are answered by a Reject, which takes its header from the error itself
+  int           checked_rejects;
 
-  function automatic bit in_reject_record(longint byte_addr);
-    return byte_addr >= longint'(ControlBase) &&
-        (byte_addr - longint'(ControlBase)) % ControlArea >= RecordBase &&
-        (byte_addr - longint'(ControlBase)) % ControlArea < RecordBase + longint'(RejectRecords * 64);
-  endfunction
-
-  // Records are taken lowest first and never freed here, because no Reject is reported sent
-  function automatic addr_t claim_record(rx_error_t error);
-    int conn = int'(error.conn);
-    addr_t addr;
-    if (error.kind == RXERR_HEADER_DIGEST) return '0;
-    if (error.kind == RXERR_SNACK && error.bhs[8+:4] == 4'(SNACK_DATA_ACK)) return '0;
-    if (records_used[conn] >= RejectRecords) return '0;
-    addr = ControlBase + addr_t'(longint'(conn) * ControlArea + RecordBase +
-                                 longint'(records_used[conn] * 64));
-    records_used[conn]++;
-    checked_records++;
-    for (int index = 0; index < 48; index++) begin
-      longint byte_addr = longint'(addr) + longint'(index);
-      if (!record_done.exists(byte_addr))
-        fail($sformatf(
-             "rx_error names reject record %h before its byte %0d was written", addr, index));
-      else if (record_value[byte_addr] != error.bhs[8*index+:8])
-        fail($sformatf(
-             "reject record %h byte %0d is %h, expected %h",
-             addr,
-             index,
-             record_value[byte_addr],
-             error.bhs[8*index+:8]
-             ));
-      record_value.delete(byte_addr);
-      record_done.delete(byte_addr);
-    end
-    return addr;
+  function automatic void count_reject(rx_error_t error);
+    if (error.kind == RXERR_HEADER_DIGEST) return;
+    if (error.kind == RXERR_SNACK && error.bhs[8+:4] == 4'(SNACK_DATA_ACK)) return;
+    checked_rejects++;
   endfunction
 
   bit login_sent[NumConns];
@@ -676,7 +631,7 @@ module tb_pdurx;
           fail($sformatf("unexpected rx_error %s conn %0d", error.kind.name(), conn));
         pdu = conn_pdus[conn][error_ptr[conn]];
         if (pdu.errors.size() != 0) begin
-          pdu.errors[0].header_addr = claim_record(pdu.errors[0]);
+          count_reject(pdu.errors[0]);
           if (error != pdu.errors[0])
             fail($sformatf(
                  "rx_error mismatch conn %0d pdu %0d (opcode %h, %0d bytes): got %s expected %s",
@@ -787,12 +742,7 @@ module tb_pdurx;
             byte_addr < dma_requests[0].addr + longint'(dma_requests[0].len);
         if (dma_wr.data.strb[lane] != inside_request)
           fail($sformatf("strobe %0d wrong at %h", lane, byte_addr));
-        if (inside_request && in_reject_record(byte_addr)) begin
-          if (record_value.exists(byte_addr))
-            fail($sformatf("reject record byte %h written twice", byte_addr));
-          record_value[byte_addr] = dma_wr.data.data[8*lane+:8];
-          dma_requests[0].bytes.push_back(byte_addr);
-        end else if (inside_request) begin
+        if (inside_request) begin
           if (!expected_value.exists(byte_addr))
             fail($sformatf("unexpected write at %h", byte_addr));
           if (byte_written.exists(byte_addr)) fail($sformatf("second write at %h", byte_addr));
@@ -818,9 +768,7 @@ module tb_pdurx;
     if (dma_wr.done_valid) begin
       dma_request_t request = dma_finished.pop_front();
       void'(dma_due.pop_front());
-      foreach (request.bytes[index])
-      if (in_reject_record(request.bytes[index])) record_done[request.bytes[index]] = 1'b1;
-      else byte_done[request.bytes[index]] = 1'b1;
+      foreach (request.bytes[index]) byte_done[request.bytes[index]] = 1'b1;
       dma_outstanding[request.conn]--;
     end
   endtask
@@ -1103,15 +1051,12 @@ module tb_pdurx;
     repeat (50) @(negedge clk);
     if (expected_value.size() != 0)
       fail($sformatf("%0d expected bytes never placed", expected_value.size()));
-    if (record_value.size() != 0)
-      fail($sformatf("%0d reject record bytes named by no error", record_value.size()));
     if (busy) fail("busy still high after the phase");
   endtask
 
   task automatic open_all();
     for (int conn = 0; conn < NumConns; conn++) begin
       send_command(conn % 2 == 0, CONN_OPEN, conn);
-      records_used[conn] = 0;
     end
     repeat (20) @(posedge clk);
   endtask
@@ -1135,8 +1080,6 @@ module tb_pdurx;
     expected_owner.delete();
     byte_written.delete();
     byte_done.delete();
-    record_value.delete();
-    record_done.delete();
     for (int conn = 0; conn < NumConns; conn++) conn_pdus[conn].delete();
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -1212,7 +1155,6 @@ module tb_pdurx;
     config_memory[conn] = '0;
     config_memory[conn].session = conn_session[conn];
     send_command(1'b0, CONN_OPEN, conn);
-    records_used[conn] = 0;
     wait_idle("CONN_OPEN");
 
     // Login Request placed in the login slot, as task names it. The logins of this phase get
@@ -1522,15 +1464,15 @@ module tb_pdurx;
     if (three_chunk_headers == 0) fail("no BHS was split over three chunks");
     login_phase();
     if (checked_updates != 2) fail("CONN_UPDATE cases not run");
-    if (checked_records == 0) fail("no reject record was checked");
+    if (checked_rejects == 0) fail("no error answered by a Reject was checked");
     if (checked_firmware == 0) fail("no header went straight to firmware");
     $display("[%0d] %0d BHSs were split over three or more chunks", cycle, three_chunk_headers);
     $display("[%0d] checked %0d requests, %0d ends, %0d errors, %0d bytes, %0d stops", cycle,
              checked_requests, checked_ends, checked_errors, checked_bytes, checked_stops);
     $display("[%0d] %0d logins committed, %0d released, %0d updates", cycle, checked_login_commits,
              checked_login_releases, checked_updates);
-    $display("[%0d] %0d reject records checked, %0d headers to firmware", cycle, checked_records,
-             checked_firmware);
+    $display("[%0d] %0d errors answered by a Reject, %0d headers to firmware", cycle,
+             checked_rejects, checked_firmware);
     $display("TEST PASSED");
     $finish;
   end
