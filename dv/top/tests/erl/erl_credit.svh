@@ -95,11 +95,10 @@ task automatic scenario_credit_deadlock();
 endtask
 
 // Five immediate Text requests with data on one connection while firmware leaves them unread. A
-// connection lends one entry to an immediate request other than Task Management, so the first
-// reaches firmware with its own header and data in its task buffer (the firmware model checks
-// both), and each of the other four is answered by a Reject with reason 0x06 that carries its
-// header. Once firmware has answered the first, a sixth request borrows the entry again and is
-// answered.
+// connection lends two entries to immediate requests, so the first two reach firmware with their
+// own headers and data in their task buffers (the firmware model checks both), and each of the
+// other three is answered by a Reject with reason 0x06 that carries its header. Once firmware has
+// answered them, a sixth request borrows an entry again and is answered.
 task automatic scenario_control_slots();
   cw_top_env env;
   cw_tb_iscsi_params params;
@@ -110,6 +109,8 @@ task automatic scenario_control_slots();
   string keys[$];
   int unsigned queued;
   int unsigned rejects_before;
+  int unsigned answered_first = 0;
+  int unsigned answered_second = 0;
 
   erl_start("erl_control_slots", env, params);
   erl_open(env, params, link, erl, watch);
@@ -137,36 +138,45 @@ task automatic scenario_control_slots();
     env.fw.queued_exceptions(queued);
     $display("erl_control_slots: 5 Text requests sent, %0d queued for firmware, %0d Rejects",
              queued, watch.rejects.size() - rejects_before);
-    if (queued != 1)
-      $fatal(1, "erl_control_slots: %0d requests reached firmware, expected 1", queued);
-    if (watch.rejects.size() - rejects_before != 4)
-      $fatal(1, "erl_control_slots: %0d Rejects, expected 4", watch.rejects.size() - rejects_before);
-    for (int k = 0; k < 4; k++) begin
+    if (queued != 2)
+      $fatal(1, "erl_control_slots: %0d requests reached firmware, expected 2", queued);
+    if (watch.rejects.size() - rejects_before != 3)
+      $fatal(1, "erl_control_slots: %0d Rejects, expected 3", watch.rejects.size() - rejects_before);
+    for (int k = 0; k < 3; k++) begin
       cw_tb_iscsi_pdu reject = watch.rejects[rejects_before+k];
       if (reject.bhs[2] != 8'h06)
         $fatal(1, "erl_control_slots: Reject %0d with reason 0x%02x, expected 0x06", k,
                reject.bhs[2]);
       if (reject.data.size() < ISCSI_BHS_BYTES || reject.data[0][5:0] != ISCSI_TEXT_REQ ||
-          cw_tb_util::get32(reject.data, 16) != itts[k+1])
+          cw_tb_util::get32(reject.data, 16) != itts[k+2])
         $fatal(1, "erl_control_slots: Reject %0d carries no header of the Text request with ITT 0x%08x",
-               k, itts[k+1]);
+               k, itts[k+2]);
     end
     env.fw.hold_exceptions = 0;
-    for (int waited = 0; link.conn.text_responses.size() < 1; waited++) begin
-      if (waited > 400000) $fatal(1, "erl_control_slots: no Text response to the first request");
+    for (int waited = 0; link.conn.text_responses.size() < 2; waited++) begin
+      if (waited > 400000) $fatal(1, "erl_control_slots: no Text responses to the first two requests");
       @(posedge clk);
     end
     repeat (20000) @(posedge clk);
-    if (link.conn.text_responses.size() != 1)
-      $fatal(1, "erl_control_slots: %0d Text responses for one request",
+    if (link.conn.text_responses.size() != 2)
+      $fatal(1, "erl_control_slots: %0d Text responses for two requests",
              link.conn.text_responses.size());
-    if (link.conn.text_responses[0].itt() != itts[0])
-      $fatal(1, "erl_control_slots: Text response for ITT 0x%08x, expected 0x%08x",
-             link.conn.text_responses[0].itt(), itts[0]);
-    void'(link.conn.text_responses.pop_front());
+    // Expect one answer under each of the first two ITTs, in either order
+    for (int k = 0; k < 2; k++) begin
+      bit [31:0] itt = link.conn.text_responses[0].itt();
+      if (itt == itts[0]) answered_first++;
+      else if (itt == itts[1]) answered_second++;
+      else
+        $fatal(1, "erl_control_slots: Text response for ITT 0x%08x, expected 0x%08x or 0x%08x", itt,
+               itts[0], itts[1]);
+      void'(link.conn.text_responses.pop_front());
+    end
+    if (answered_first != 1 || answered_second != 1)
+      $fatal(1, "erl_control_slots: %0d and %0d answers to the first two requests", answered_first,
+             answered_second);
   end
 
-  // The sixth request borrows the entry that the first gave back
+  // The sixth request borrows an entry that the first two gave back
   for (int waited = 0; link.conn.text_responses.size() < 1; waited++) begin
     if (waited > 400000) $fatal(1, "erl_control_slots: no answer to the sixth Text request");
     @(posedge clk);
@@ -175,10 +185,10 @@ task automatic scenario_control_slots();
     $fatal(1, "erl_control_slots: answer for ITT 0x%08x, expected 0x%08x",
            link.conn.text_responses[0].itt(), itts[5]);
   void'(link.conn.text_responses.pop_front());
-  if (watch.rejects.size() - rejects_before != 4)
-    $fatal(1, "erl_control_slots: %0d Rejects after the sixth request, expected 4",
+  if (watch.rejects.size() - rejects_before != 3)
+    $fatal(1, "erl_control_slots: %0d Rejects after the sixth request, expected 3",
            watch.rejects.size() - rejects_before);
-  $display("erl_control_slots: first request answered, four rejected with reason 0x06, the sixth answered");
+  $display("erl_control_slots: two requests answered, three rejected with reason 0x06, the sixth answered");
   env.read_check(link, 64'h2400, 8);
   erl_finish(env, erl);
 endtask
