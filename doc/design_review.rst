@@ -205,8 +205,8 @@ reviewed in the same way. The rows below follow from it, and the specification a
        reason 0x06 and its data is skipped, so the initiator can send it again.
      - error recovery run ``erl/immediate_reserve``: six immediate Text requests with data and two immediate
        pings with data back to back on one connection while firmware holds its queue, then a READ and a
-       WRITE on that connection, then the rejected requests sent again, which fails while every immediate
-       request takes storage (a known issue)
+       WRITE on that connection, then the rejected requests sent again, which fails while an immediate ping
+       takes an entry instead of the ping area (a known issue)
    * - 23
      - At ERL 2 a connection with 16 tasks drops. The new connection's Login, which is always immediate, and
        16 immediate TASK REASSIGN requests find no entry, and only Time2Retain frees them by ending the tasks.
@@ -238,5 +238,4 @@ reviewed in the same way. The rows below follow from it, and the specification a
      - Both tables updated. Every Reject is retained in the status ring with the header it carries, so a
        Status SNACK can ask for any of them.
      - error recovery run ``erl/reject_snack``: six Rejects in a row, the fifth lost at the initiator and
-       asked for by a Status SNACK, which fails while the block drops a connection at the fifth
-       unacknowledged Reject (a known issue)
+       asked for by a Status SNACK

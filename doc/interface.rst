@@ -656,7 +656,8 @@ DRAM structures
    * - status ring of connection c
      - ``status_ring_base + (c x 256 + StatSN mod 256) x 128``. An entry holds the 64-byte slot of
        a status-bearing PDU. For a Reject the 48 bytes of the rejected header follow at offset 64,
-       and the slot's data address points at them
+       and the slot's data address points at them. ``tx_ring_shift`` must be at most 8, so the slot
+       of a Reject is acknowledged before 256 later status-bearing PDUs can reuse its entry
      - the block. An entry is kept until the initiator's ExpStatSN has passed its StatSN
    * - login slot of connection c
      - ``control_base + c x 32 KiB``. The header record at offset 0, up to 8192 bytes of data from
@@ -785,10 +786,10 @@ Immediate requests bypass the window and are stored as follows:
   it. A ping with more data than the 16 KiB of the ping area borrows an entry as below, and its
   echo is sent from the task buffer.
 * Any other immediate request with a data segment borrows an entry that no window has reserved.
-  A connection lends at most two entries at a time, one to a Task Management request and one to
-  any other request, because RFC 7143 (section 4.2.2.1) asks a target to take one immediate Task
-  Management request and one other immediate request on each connection. A session holds at most
-  its quota plus two entries for each of its connections.
+  A connection lends at most two entries at a time, to requests of any kind. RFC 7143 (section
+  4.2.2.1) asks a target to take one immediate Task Management request and one other immediate
+  request on each connection, and a Task Management request has no data segment, so it needs no
+  entry. A session holds at most its quota plus two entries for each of its connections.
 * An immediate NOP-Out that answers a NOP-In (ITT 0xffffffff) asks for no answer. It is dropped
   when it finds no entry, and its ExpStatSN is still taken.
 

@@ -18,18 +18,14 @@ the expected result and what was seen for most of them.
    * - Run
      - Reason
    * - ``erl/immediate_reserve``
-     - The block resets the connection when a fifth Reject is due while four wait for ExpStatSN, because
-       Rejects still use four reject records per connection. The run also expects two immediate Text
-       requests to borrow an entry, where the specification lends one entry for Task Management and one for
-       any other immediate request on a connection, so its expectation needs that rule.
+     - An immediate ping still takes a free entry and is echoed from its task buffer, because the ping
+       area is not built. The second of two pings with data is therefore answered, where the run expects
+       a Reject with reason 0x06 while the first one's echo holds the ping area.
    * - ``erl/drop_text``
      - After a drop at ERL 2 with two Text requests held by firmware, the run pops both records without
        completing them, so a request entry stays held and only 7 of 8 READs reach the backend at once. The
        specification has firmware complete every request entry it was given, even after the down event,
        and the run has not been brought to that rule.
-   * - ``erl/reject_snack``
-     - The block resets the connection when the initiator leaves a fifth Reject unacknowledged by
-       ExpStatSN, so the Reject that the initiator lost is never asked for by a Status SNACK.
    * - ``erl/random_erl1``
      - The scoreboard expects StatSN 1296091568 in a Data-In that carries 1296091569. The last Data-In of
        ITT 0x1d, which carried the status before it, was dropped by the initiator model's loss impairment,
@@ -146,10 +142,6 @@ Not built yet
   echoed from its task buffer, because the ping area of the control data is not used yet. A ping is
   therefore refused with reason 0x06 while every entry is taken, for example by tasks that wait for
   reassignment or ExpStatSN (design review rows 1 and 21).
-- Rejects still keep the rejected header in one of four reject records per connection (now at 12 KiB in the
-  control area), and a fifth Reject while four wait for ExpStatSN drops the connection. The status ring
-  entry is 128 bytes, but pdutx does not copy the rejected header after the Reject's slot (design review
-  row 26).
 - ``make formal`` proves the library FIFO (no word lost, duplicated or reordered), the arbiter's grant and
   wait bound and task's free list. The proofs of CmdSN order of commands leaving task, of dma's read return
   path and of an armed timer firing once at its slot are not built.
@@ -186,6 +178,19 @@ Receive and transmit
   reached pdurx without being placed.
 - A FIN that arrives beyond ``rcv_nxt``, above a hole or during a drain is discarded, so the peer must send
   it again.
+- pdutx writes a Reject's status ring entry and waits for its completion before it posts the Reject's hint,
+  and its slot writer starts no other slot meanwhile, so each Reject stalls the transmit slots of every
+  connection for one DRAM write round trip.
+- A Reject holds one of the four header buffers of pdutx from the moment erl hands it over until its
+  commit. The buffers are shared with firmware PDUs and status replays, so Rejects that wait for a
+  connection whose transmit ring is full can hold back the firmware PDUs and replays of other connections.
+- The rejected header travels on chip from erl to pdutx (a queue of two 390-bit entries in erl, and 385
+  more bits in the commit register and in both entries of the slot queue of pdutx). Neither unit has been
+  synthesized with it.
+- A Reject's data stays correct for its retransmissions only while ``tx_ring_shift`` is at most 8, as the
+  interface document requires. Nothing in the block checks the setting.
+- The two entries that a connection lends to immediate requests are counted in 2 bits a connection in
+  task, and ``cw_task_window`` has not been synthesized with the count.
 - A stop, drop or RST of one connection waits until every reassembly write and drain of tcprx has finished,
   not only those of that connection.
 - Between the MAC and the commit stage of tcprx only about a dozen frames can wait (eight frame records and

@@ -380,11 +380,11 @@ the transfer. Channels marked *never blocks* have their ready tied high at the c
      - erl, erl, fw
      - ``conn_event_t``
      - erl forwards every connection event to firmware.
-   * - ``reject_sent``
+   * - ``reject_header``
+     - erl
      - pdutx
-     - pdurx
-     - ``reject_sent_t``
-     - One per Reject built, with its reject record and StatSN. Never blocks.
+     - ``reject_header_t``
+     - The rejected BHS of each ``TXW_REJECT`` on ``erl_work``, in the same order.
    * - ``rxparse_drop``, ``tcprx_drop``
      - rxparse, tcprx
      - fw
@@ -437,8 +437,7 @@ DRAM layout
      - status-bearing PDUs until ExpStatSN passes them, and after a Reject's slot the header it carries
    * - control data
      - ``control_base + conn * 32 KiB``
-     - login slot at 0 (header record, data from 64, up to 8192 bytes), four 64-byte reject records that
-       pdurx owns at 12 KiB, ping area of 16 KiB at 16 KiB
+     - login slot at 0 (header record, data from 64, up to 8192 bytes), ping area of 16 KiB at 16 KiB
    * - backend submission ring
      - ``backend_sq_base + index * 64``
      - ``backend_sqe_t``
@@ -490,15 +489,23 @@ Rules settled from the design review
   data of a discarded command is consumed and dropped.
 - **Quota counts entries.** A session's quota counts both the open window slots and the entries it retains
   after status (waiting for TCP acknowledgement or ExpStatSN). The default quota is 8, so 32 sessions never hold
-  more than the 256 entries for their windows. An immediate request borrows an entry beyond the quota, one for
-  a Task Management request and one for any other request on each connection, because a target must always
-  take that many (RFC 7143, section 4.2.2.1). An immediate request that finds no entry to borrow is answered by
+  more than the 256 entries for their windows. An immediate request borrows an entry beyond the quota, up to two
+  on each connection for requests of any kind. RFC 7143 (section 4.2.2.1) asks a target to take one immediate
+  Task Management request and one other immediate request, and a Task Management request has no data segment,
+  so it takes no entry and both lent entries serve requests with data. An immediate request that finds no entry to borrow is answered by
   a Reject with reason 0x06 and its data is skipped. A NOP-Out that answers a NOP-In borrows nothing and is
   dropped when no entry is free, because it asks for no answer.
 - **Request storage.** A request that goes to firmware keeps its data and header record in the task buffer of
   its entry, so it never waits for storage and no small pool per connection can run out. A Login Request
   takes no entry and uses the login slot of its connection, because only one login is outstanding on a
   connection.
+- **Rejects in the status ring.** A Reject takes its data from the 48 bytes that follow its slot in its
+  status ring entry. pdutx writes that entry (the slot, then the rejected header) and waits for its write
+  to complete before it posts the hint and writes the transmit slot, because tcptx fetches the data of a
+  first transmission without waiting for the status copy. The header stays there for as long as the
+  entry, so a Status SNACK can ask for any Reject that the ring still holds, and no other limit applies
+  to the number of Rejects waiting for ExpStatSN. This relies on the bound on ``tx_ring_shift`` that the
+  interface document gives in section DRAM structures.
 - **Task end after connection down.** When a connection goes down, erl first stops pdurx for that connection.
   pdurx answers only when it has stopped and every DRAM write it issued for that connection has completed. Only
   then does task end or free the connection's tasks, so no late Data-Out byte lands in a reused buffer.
@@ -577,8 +584,6 @@ Errors
      - no answer. Data-In below its BegRun can no longer be asked for by a Data SNACK
    * - R-Data SNACK at ERL 1 and 2
      - Reject with reason 0x04 (resegmentation not built)
-   * - Reject needed while the connection's four reject records wait for ExpStatSN
-     - RST, connection down, ``EVT_DROPPED``
    * - ITT table full
      - TASK SET FULL
    * - backend error completion

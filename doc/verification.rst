@@ -193,8 +193,7 @@ both sides (``+digests``, ``+initial_r2t``, ``+immediate``, ``+fbl``, ``+mbl``, 
        finish only through the recovery R2T and the release of retained entries by ExpStatSN, but the
        status of a WRITE is not checked when digest errors are on
    * - ``random_digest_errors_erl0``, ``random_digest_errors_erl0_reuse``
-     - as above at ERL 0. The second run sends 120 commands, so one connection needs more Rejects than it
-       has reject records and the records must be freed by ExpStatSN
+     - as above at ERL 0. The second run sends 120 commands, and so more Rejects on one connection
      - as above, and no RST from the block
    * - ``reset_quiesce``
      - traffic, stop bit, idle bit, block reset without the AXI port
@@ -647,9 +646,9 @@ named otherwise.
    * - ``control_slots``
      - five immediate Text requests with data on one connection while firmware leaves its exception queue
        unread, then a sixth once the first is answered
-     - the first reaches firmware with its header and data in its task buffer (the firmware model checks
-       both) and is answered under its ITT, the other four are answered by Rejects of reason 0x06 that
-       carry their headers, and the sixth borrows the entry again and is answered
+     - the first two reach firmware with their headers and data in their task buffers (the firmware model
+       checks both) and are answered under their ITTs, the other three are answered by Rejects of reason
+       0x06 that carry their headers, and the sixth borrows an entry again and is answered
    * - ``dataout_gap``
      - InitialR2T Yes, no immediate data, MaxBurstLength 16 KiB, MaxOutstandingR2T 1, a 64 KiB WRITE whose
        initiator leaves out the first Data-Out of the second burst
@@ -1457,9 +1456,12 @@ behind them. Runs are named as test/run.
      - every request reaches firmware with its own header, every READ finishes on the new connection
      - the requests take the four control slots in turn and firmware finds a header that no slot holds
    * - ``erl/immediate_reserve``
-     - ERL 1, six immediate Text requests with data on one connection while firmware holds its queue
-     - two requests take storage, the others get a Reject with reason 0x06
-     - all six reach firmware
+     - ERL 1, six immediate Text requests with data and two immediate pings with 512 bytes of data on one
+       connection while firmware holds its queue
+     - two requests take storage, the others get a Reject with reason 0x06, and so does the second ping,
+       because the first one's echo holds the ping area
+     - the Text requests are answered as expected, but the second ping is answered too, because a ping
+       still takes a free entry instead of the ping area
    * - ``erl/drop_text``
      - ERL 2, a drop while firmware holds a non-immediate and an immediate Text request, then a full window
        of READs after reinstatement
@@ -1469,10 +1471,6 @@ behind them. Runs are named as test/run.
      - a Login Request with 8192 bytes of data
      - the login completes with the data in the login slot
      - a Reject with reason 0x04 for the Login Request
-   * - ``erl/reject_snack``
-     - ERL 1, six Rejects in a row with the fifth lost at the initiator
-     - a Status SNACK brings the fifth Reject again with its header
-     - the block resets the connection at the fifth unacknowledged Reject
    * - ``erl/random_erl1``, ``erl/random_erl1_dataout``
      - ERL 1, InitialR2T Yes, MaxBurstLength 16 KiB, MaxOutstandingR2T 2, Data-Out data corrupted on the wire
        so that only the data digest sees it (with frame loss in ``random_erl1``)

@@ -62,16 +62,11 @@ Actions
        released by ExpStatSN
    * - ``RXERR_SNACK`` of type Status on a session at level 1 or 2, whose run is replayable (see Status
        SNACK)
-     - one ``TXW_STATUS_REPLAY`` per StatSN of the run, then one ``TXW_RECORD_FREE`` for the SNACK's
-       reject record
+     - one ``TXW_STATUS_REPLAY`` per StatSN of the run
    * - ``RXERR_FORMAT``, ``RXERR_UNEXPECTED``, any other ``RXERR_SNACK``
      - ``TXW_REJECT`` with reason 0x04 (Protocol Error)
    * - ``RXERR_IMMEDIATE``
      - ``TXW_REJECT`` with reason 0x06 (too many immediate commands)
-   * - any error above that asks for a Reject but has ``header_addr`` = 0 (no free reject record). A
-       replayable Status SNACK without a record is replayed and no record is freed
-     - ``CONN_DROP`` to tcptx, ``CONN_STOP`` to pdurx, cause ``EVT_DROPPED``. No Reject and no
-       ``RECOVER_DIGEST_ERROR``
    * - ``axi_error`` in a per-connection region (task buffer, sense, reassembly, transmit ring,
        status ring, control) of an open connection
      - ``CONN_STOP`` to tcptx and to pdurx, cause ``EVT_DROPPED``. No segment is sent, so firmware
@@ -102,45 +97,27 @@ the connection was already down on its side (after a retransmission or keepalive
 and then ``echo`` stays set until ``CONN_OPEN``.
 
 A Reject carries ``ReservedTag`` as its ITT, the failed PDU's task index and, as data, the 48 bytes
-at ``rx_error.header_addr``, which is the reject record that pdurx wrote before it reported the
-error.
+of the rejected header.
 
-Reject records
-^^^^^^^^^^^^^^
+Rejected headers
+^^^^^^^^^^^^^^^^
 
 RFC 7143 (section 11.17) asks for the complete header of the rejected PDU as the data of a Reject.
 tcptx reads that data from DRAM at the first transmission and at every retransmission, and at level 1
-a Status SNACK can ask for the Reject again by its StatSN. The header therefore sits in a reject record
-that stays busy until the initiator has acknowledged the Reject's StatSN.
+a Status SNACK can ask for the Reject again by its StatSN. The header is therefore kept in the
+Reject's status ring entry, right after its slot, and lives exactly as long as the entry.
 
-Each connection has four reject records of 64 bytes in its control area (``control_base + c x 32 KiB
-+ 12 KiB + r x 64`` for record r). pdurx owns them:
-
-#. When pdurx finds an error that is answered by a Reject (a data digest error, a format error, a
+#. pdurx reports every error that is answered by a Reject (a data digest error, a format error, a
    protocol error from task, an immediate request that task found no entry for, any SNACK other
-   than a DataACK), it takes the lowest free record of the
-   connection, writes the 48 BHS bytes there, waits until the write has completed and only then sends
-   ``rx_error`` with ``header_addr`` naming the record. The parse stage waits meanwhile, so this costs
-   the DRAM write round trip per error and nothing on good PDUs.
-#. pdutx reports each Reject it builds on ``reject_sent`` (``reject_sent_t``: connection, record,
-   StatSN). The channel never blocks.
-#. pdurx keeps the newest reported StatSN per connection. When a PDU of the connection ends whose
-   ExpStatSN is above it (serial arithmetic), every record that had been reported sent before that
-   comparison started is freed. Records are reported in the order they were taken, so the older ones
-   are passed as well.
-#. ``CONN_OPEN`` frees all four records of the connection.
+   than a DataACK) with the 48 BHS bytes in ``rx_error.bhs``.
+#. For each ``TXW_REJECT`` it queues on ``erl_work``, erl queues the connection and the BHS on
+   ``reject_header`` (``reject_header_t``) in the same cycle. Both queues keep their order, so pdutx
+   takes the header at the head of ``reject_header`` when it takes the Reject.
+#. pdutx writes the Reject's status ring entry with the header at offset 64 and points the slot's
+   data at it (see the pdutx unit).
 
-When all four records are busy, pdurx reports the error with ``header_addr`` = 0 and erl drops the
-connection. Waiting for a record instead would deadlock, because a record is freed only by the
-ExpStatSN of a later PDU of the same byte stream, which sits behind the one that waits. Four Rejects
-whose StatSN the initiator has not acknowledged means that it keeps sending PDUs after errors it has
-not yet seen answered, and dropping the connection is a recovery that RFC 7143 (section 7.1.4)
-allows at every level. A DataACK that reaches erl never takes a record, so at level 0, where the
-block never asks for one, it also drops the connection. A DataACK that task answers (see Data and R2T
-SNACK) takes a record only when it is rejected.
-
-A Reject whose connection is closed before pdutx builds it is never reported sent. Its record stays
-busy until the connection is opened again.
+No Reject waits for storage and none drops the connection, however many wait for ExpStatSN. A
+DataACK that reaches erl at level 0 is rejected like any other SNACK.
 
 Status SNACK
 ^^^^^^^^^^^^
@@ -149,9 +126,9 @@ At levels 1 and 2 a Status SNACK (RFC 7143, section 11.16) is answered by sendin
 carried the StatSNs it names. Every PDU that advances StatSN is copied by pdutx into the status ring at
 ``status_ring_base + (c x 256 + StatSN mod 256) x 128``, and this copy is what is sent again. The copy
 holds the BHS as it went out and the address and length of its data segment, which is the sense buffer
-of a retained task, the task buffer for a Data-In with status, or a reject record. Those stay in place
-until the initiator's ExpStatSN passes the StatSN (see Reject records and the task unit), so a replay
-sends the same bytes as the original.
+of a retained task, the task buffer for a Data-In with status, or for a Reject the rest of the status
+ring entry itself. Those stay in place until the initiator's ExpStatSN passes the StatSN (see Rejected
+headers and the task unit), so a replay sends the same bytes as the original.
 
 erl reads the session's ``erl`` field and the connection's next StatSN (``pdu_tx_ctx_t.stat_sn``)
 together, when the SNACK reaches the head of its input queue, and judges the SNACK one cycle after both
@@ -168,9 +145,8 @@ SNACK's header, as RFC 7143 asks for a SNACK that names a response that was not 
 acknowledged.
 
 A replayable SNACK stays at the head of the error queue while erl sends one ``TXW_STATUS_REPLAY`` (the
-connection and one StatSN, ascending from BegRun) each time the queue wins arbitration, and then one
-``TXW_RECORD_FREE`` that names the SNACK's reject record. Other inputs are served between the steps. A
-run of n StatSNs therefore takes n + 1 turns and never more than 257.
+connection and one StatSN, ascending from BegRun) each time the queue wins arbitration. Other inputs are
+served between the steps. A run of n StatSNs therefore takes n turns and never more than 256.
 
 pdutx sends ``TXW_STATUS_REPLAY`` to its firmware header reader instead of the work lists. The reader
 reads the 64-byte status ring entry and turns it into a firmware PDU item that keeps the BHS, takes the
@@ -179,12 +155,6 @@ advanced and the replay is not copied to the status ring again. The reader alter
 submissions and replays when both wait. A replay frees its header buffer like a firmware PDU, but it is
 not counted as a firmware PDU sent, so ``RegFwPduSent`` moves only for what firmware submitted. An entry whose StatSN field differs from the StatSN asked for,
 or that is not marked status bearing, is dropped without a PDU and without any report.
-
-A valid Status SNACK takes a reject record in pdurx like every other SNACK, because pdurx does not know
-the outcome. ``TXW_RECORD_FREE`` passes through the work lists of pdutx without building a PDU and is
-reported on ``reject_sent`` with StatSN ``next - 1`` at the time it is built. The record is then freed
-like that of a Reject, once a PDU of the connection carries an ExpStatSN above it. Because that is the
-newest StatSN the connection has assigned, the StatSNs reported to pdurx stay in ascending order.
 
 Data and R2T SNACK
 ^^^^^^^^^^^^^^^^^^
@@ -207,8 +177,8 @@ R2Ts or Data-In PDUs than that. task looks the ITT up in the session's hash tabl
      - a Data-In replay (below) from BegRun, RunLength PDUs (0: up to the last byte). No Reject
    * - anything else: no task with that ITT, another connection, level 0, a task that is ending,
        R2TSNs that are not outstanding
-     - ``HDR_PROTOCOL_ERROR``, so pdurx writes the SNACK to a reject record and erl sends a Reject
-       with reason 0x04 that carries it
+     - ``HDR_PROTOCOL_ERROR``, so pdurx reports the SNACK and erl sends a Reject with reason 0x04
+       that carries it
 
 A DataACK (type 2) names its task in the Target Transfer Tag, so pdurx sends it to task as a Data-Out
 header with the same immediate mark and CmdSN layout, and task finds the entry without a lookup. When
@@ -305,9 +275,8 @@ Checker
 ``cw_erl_checker`` asserts stable valid and data on every output until its transfer, that erl only
 reads context and reads ``pdu_tx`` only for a SNACK at the head of its queue, that the commands to tcptx
 are ``CONN_DROP`` or ``CONN_STOP`` and those to pdurx ``CONN_STOP``, that every ``tx_work`` is a
-Reject, a status replay or a record free, that every Reject has reason 0x02, 0x04 or 0x06 and a 48-byte reject
-record as its data, that every record free names a record, and that a stopping connection is always
-down.
+Reject or a status replay, that every Reject has reason 0x02, 0x04 or 0x06 and 48 bytes of data, and
+that a stopping connection is always down.
 
 Unit test
 ^^^^^^^^^
@@ -316,11 +285,12 @@ Unit test
 run at levels 0, 1 and 2, and answers the ``sess_cfg`` and ``pdu_tx`` reads from its own tables. Its
 reference model decides each SNACK without the serial arithmetic of the design: it walks back from the
 next StatSN through at most 256 entries and stops at ExpStatSN, and a run is replayed only if every
-StatSN of it was met on that walk. The expected ``tx_work`` sequence (kind, connection, StatSN or record
-address, reason and length) is compared in order, with random back pressure on ``tx_work``, and any
-output on the other four queues fails the test. About one SNACK in six aims at the far end of the status
+StatSN of it was met on that walk. The expected ``tx_work`` sequence (kind, connection, StatSN, reason
+and length) is compared in order, and so is the ``reject_header`` sequence, where each entry must be
+the connection and the whole BHS of the SNACK that its Reject answers. Both take random back pressure,
+and any output on the other four queues fails the test. About one SNACK in six aims at the far end of the status
 ring, where ``next - BegRun`` is 255 to 257. The run ``seed4`` starts the StatSNs just below 2^32, so
-the runs wrap. Each run fails unless replays, record frees, Rejects and dropped DataACKs all occurred.
+the runs wrap. Each run fails unless replays, Rejects and dropped DataACKs all occurred.
 
 .. list-table::
    :header-rows: 1
@@ -332,12 +302,13 @@ the runs wrap. Each run fails unless replays, record frees, Rejects and dropped 
    * - ``+snacks=``
      - number of SNACKs
    * - ``+stall=``
-     - percentage of cycles with ``tx_work.ready`` low (default 20)
+     - percentage of cycles with ``tx_work.ready`` low, and separately with ``reject_header.ready``
+       low (default 20)
    * - ``+wrap=1``
      - start every connection's next StatSN between ``0xFFFFFF80`` and ``0x00000048``
 
-The test does not cover pdutx's part (the status ring read, the StatSN check of the entry and the record
-free on ``reject_sent``), nor the Data and R2T SNACK, which task answers. The top-level test ``erl`` covers
+The test does not cover pdutx's part (the status ring read and write and the StatSN check of the
+entry), nor the Data and R2T SNACK, which task answers. The top-level test ``erl`` covers
 them with an initiator that recovers at level 1:
 
 .. list-table::
@@ -609,10 +580,6 @@ Not built yet
   rejected.
 * A Data SNACK for DataSNs that were never sent, or for a READ whose status was not GOOD, sends
   nothing and no Reject.
-* A Reject still takes one of four reject records, and a fifth Reject while four wait for ExpStatSN
-  drops the connection. The status ring entry has room for the rejected header after the slot, but
-  pdutx does not copy the header there, so a Status SNACK replay of a Reject reads the reject
-  record, which is freed once ExpStatSN has passed it.
 * Firmware PDUs and ping replies that advanced StatSN keep no data segment for a Status SNACK replay
   beyond what is listed below.
 * A status ring entry is checked for its StatSN only when it is read for a replay. An entry that fails
@@ -620,9 +587,7 @@ Not built yet
   check above this can happen only when the SNACK names a StatSN whose status ring write has not
   completed yet.
 * Whether the data segment of a replayed NOP-In (ping reply) or firmware PDU that advanced StatSN is
-  still in place has not been checked. Only sense buffers, task buffers and reject records are known to
-  be kept until ExpStatSN passes their StatSN.
+  still in place has not been checked. Only sense buffers, task buffers and the rejected headers in the
+  status ring are known to be kept until ExpStatSN passes their StatSN.
 * The context ports ``sess_seq``, ``task_cmd`` and ``task_tx`` are held idle.
 * No confirmation from tcptx that it has stopped reading a connection's task buffers is awaited.
-* A Reject whose connection closes before pdutx builds it keeps its reject record until the next
-  ``CONN_OPEN``.

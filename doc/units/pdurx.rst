@@ -105,8 +105,8 @@ still needs no context read.
 
 The dispatch holds one header at a time. A second header, or the end of a PDU with a data digest,
 waits in the check stage until the first header is answered, while data runs of other
-connections go on. The header record of a request for firmware, a reject record and the release of a
-parked header each take over the place stage input for their cycles. They start only when no
+connections go on. The header record of a request for firmware, the wait before an error report and the
+release of a parked header each take over the place stage input for their cycles. They start only when no
 placement group is open, and runs continue until the open group is flushed, because the place
 stage merges a group into shared partial beats.
 
@@ -158,11 +158,11 @@ The answer ``hdr_rsp`` decides where the data segment goes.
      - data discarded
      - data discarded
    * - ``HDR_PROTOCOL_ERROR``
-     - reject record, data discarded, ``RXERR_FORMAT``
-     - reject record, data discarded, ``RXERR_FORMAT``
+     - data discarded, ``RXERR_FORMAT``
+     - data discarded, ``RXERR_FORMAT``
    * - ``HDR_TOO_MANY_IMMEDIATE``
-     - reject record, data discarded, ``RXERR_IMMEDIATE``
-     - reject record, data discarded, ``RXERR_IMMEDIATE``
+     - data discarded, ``RXERR_IMMEDIATE``
+     - data discarded, ``RXERR_IMMEDIATE``
    * - ``HDR_HEADER_TO_FIRMWARE``
      - not given
      - the BHS goes to fw on ``fw_header`` (an immediate request without data), then the PDU ends
@@ -174,8 +174,7 @@ BHS bytes and 16 zero bytes. task gives a ``data_limit`` of the buffer size less
 for firmware, so the record sits in the last 64 bytes of the buffer, and 8192 for a Login Request,
 whose slot starts at ``control_base`` + c x 32 KiB. ``data_addr`` of ``HDR_PROTOCOL_ERROR`` is not
 used. pdurx checks that offset plus DataSegmentLength does not exceed ``data_limit``. If it does,
-the data is discarded, ``RXERR_FORMAT`` is reported with a reject record and the PDU ends with
-commit = 0.
+the data is discarded, ``RXERR_FORMAT`` is reported and the PDU ends with commit = 0.
 
 The answer is judged in the cycle it arrives. The limit sum is formed while the request waits, so a
 parked Command PDU without data is released in the cycle after its answer, and its ``pdu_end`` follows
@@ -241,20 +240,9 @@ Each error carries the BHS. Errors of one connection leave in the order they are
 Login Requests and unknown opcodes are not reported as ``RXERR_UNEXPECTED``.
 
 Every error except ``RXERR_HEADER_DIGEST`` and a SNACK of type DataACK is answered by a Reject,
-so pdurx first copies the 48 BHS bytes into a reject record of the connection and names it in
-``header_addr``. The check stage takes the lowest free record of the four (record r is at
-``control_base`` + c x 32 KiB + 12 KiB + r x 64), writes the BHS through the place stage, holds the
-parse stage until every write taken so far has completed, and then sends the error. A data digest
-error is therefore reported after the PDU's ``pdu_end`` has left the place stage. When all four
-records are busy the error carries ``header_addr`` = 0 and nothing is written. The two errors
-without a Reject carry 0 as well.
-
-``cw_pdurx_reject`` keeps two bits per record (taken, reported sent) and the newest StatSN reported
-on ``reject_sent`` per connection, in a 64 x 32 ``cw_sram_1r1w``. Each ``pdu_end`` taken by task
-starts a read of its connection's StatSN when the connection has a record reported sent, and one
-cycle later frees the records that were reported sent at the read if the PDU's ExpStatSN is above
-that StatSN. ``reject_sent`` is always ready. A report for a record that is not taken, or already
-reported, is ignored. ``CONN_OPEN`` frees every record of the connection.
+whose data is the BHS that the error carries. pdurx writes nothing to DRAM for it. Before it sends
+the error, the check stage holds the parse stage until every write taken so far has completed, so a
+data digest error is reported after the PDU's ``pdu_end`` has left the place stage.
 
 Connection commands
 ^^^^^^^^^^^^^^^^^^^
@@ -325,14 +313,11 @@ completion of the connection's writes. Runs vary backpressure on every output, i
 a reset in mid-traffic. The checker cw_pdurx_checker asserts the handshakes, the write request
 shape, the neighbours' contracts and the parser invariants.
 
-The test names the reject record of each error itself: records are taken lowest first per
-connection and never freed, because the testbench reports no Reject as sent, so from the fifth
-such error on a connection ``header_addr`` must be 0. Each named record must hold the error's 48
-BHS bytes and must have completed its write before the error arrives, and no record may be
-written that no error names. Freeing by ExpStatSN is covered at the top level
-(``random_digest_errors_erl0_reuse``). cw_pdurx_check_checker and cw_pdurx_reject_checker assert
-that a data digest error finds the header dispatch idle, that no run is taken while a record is
-written, that only a free record is taken and that only a taken record is reported sent.
+Every error must carry the BHS of its PDU, and the test fails unless some of the errors it checked
+are answered by a Reject. A write that the model does not expect fails the run, so no byte of a
+rejected header may reach the control area. cw_pdurx_check_checker asserts that a data digest
+error finds the header dispatch idle and that no run is taken while the dispatch holds the place
+stage input.
 
 Two runs (``switch`` and ``switch_seed7``) measure the cost of a context switch. Each
 connection carries one Data-Out PDU of 6000 bytes, and its header is answered first. The
@@ -367,5 +352,3 @@ Not built yet
   Parking it would need its chunk's remaining beats set aside from the input FIFO.
 * The dispatch holds one header at a time. A second header waits for the first answer.
 * AHS contents are not passed to task or firmware.
-* Headers that pdurx itself rejects (unknown opcodes) are reported to erl with the BHS but are
-  not written to DRAM, because no address is assigned to them.

@@ -16,7 +16,8 @@ Structure
 File               Contents
 ================== ===================================================================
 cw_pdutx_lists     work intake, item store, per-connection work lists, scheduler
-cw_pdutx_fwread    firmware PDU header reads into four on-chip header buffers
+cw_pdutx_fwread    firmware PDU and status replay headers read into four on-chip header
+                   buffers, and the rejected headers of Rejects
 cw_pdutx_context   context reads for each step, with credits for the responses
 cw_pdutx_build     PDU decisions, BHS assembly and the commit of each step
 cw_pdutx_slot      slot and status ring writes, hints as the write starts, open writes
@@ -119,9 +120,10 @@ only they are copied to the status ring.
      - unchanged
      - no
    * - ``TXW_REJECT``
-     - Reject with the reason, data is the rejected BHS (its length, or 48 when zero)
+     - Reject with the reason, data is the rejected BHS from ``reject_header``, sent from the status ring
+       entry
      - advances
-     - yes
+     - yes, with the rejected BHS
    * - ``TXW_DATA_RESEND``
      - Data-In replay (``cw_pkg::datain_replay_t``, see the erl unit): PDUs from the given DataSN,
        rebuilt from the rebase point, with the folded status and its old StatSN on the last one
@@ -138,11 +140,6 @@ only they are copied to the status ring.
    * - ``TXW_STATUS_REPLAY``
      - the status ring entry of the given StatSN sent again, ExpCmdSN and MaxCmdSN filled (read by the
        firmware header reader, dropped when the entry holds another StatSN)
-     - unchanged
-     - no
-   * - ``TXW_RECORD_FREE``
-     - no PDU. The reject record at ``data_addr`` is reported on ``reject_sent`` with the newest StatSN
-       assigned
      - unchanged
      - no
 
@@ -178,9 +175,9 @@ Slots, hints and rings
 Slot ``i`` of connection ``c`` is at ``tx_ring_base + ((c << tx_ring_shift) + i) * 64`` and
 holds a ``tx_slot_t``. Beat 0 of the 64-byte write carries bits 127:0, so the BHS occupies
 the first 48 bytes in wire order. A status copy goes to ``status_ring_base + (c * 256 +
-(StatSN mod 256)) * 64``. The stream length of a slot is 48, plus 4 with the header digest,
-plus the data length padded to 4, plus 4 with the data digest when the data length is not
-zero. ``stream_end`` starts at ``iss + 1`` and advances by that length.
+(StatSN mod 256)) * 128``, in the first 64 bytes of the entry. The stream length of a slot is
+48, plus 4 with the header digest, plus the data length padded to 4, plus 4 with the data digest
+when the data length is not zero. ``stream_end`` starts at ``iss + 1`` and advances by that length.
 
 The writer sends the slot (and its copy) to ``dma_wr`` and keeps up to eight slots waiting
 for their ``done``. A hint carries the slot, its contents and the new ``stream_end``, and is
@@ -190,6 +187,18 @@ connection, set from the hint until every ``done`` of that connection's hinted s
 arrived. tcptx reads no slot of a connection from DRAM and writes back no data digest into
 it while its bit is set, and a status replay of that connection waits too, so no DRAM access
 can pass a slot or status write.
+
+A Reject is written the other way round. Its data is the rejected header, which follows the
+slot in its status ring entry at offset 64, and tcptx fetches the data of a first transmission
+without looking at ``slot_writes``. The writer therefore waits until every earlier write has
+completed, writes the whole 128-byte entry (slot, header and 16 zero bytes) and waits for its
+``done``. Only then does it post the hint and write the transmit slot, without a second status
+copy. Each Reject costs the writer one DRAM write round trip in which no other slot starts.
+
+erl sends the rejected BHS on ``reject_header`` beside every ``TXW_REJECT`` of ``erl_work``. The
+Reject does not enter the lists directly. It goes to the header reader, which stores the BHS in a
+free header buffer without a DRAM read and passes the item on, so a Reject holds a header buffer
+from then until its commit, like a firmware PDU.
 
 Task notices
 ^^^^^^^^^^^^
@@ -264,9 +273,10 @@ Verification
 ^^^^^^^^^^^^
 
 The unit is tested at the top level. Its bound checker (``dv/sva/cw_pdutx_checker.sv``)
-asserts stable handshakes on every output, slot-shaped DMA writes, reader ports that never
-write, response queues that never overflow, single allocation of pool items, one step per
-connection at a time, and a DataSegmentLength that matches the slot's data length.
+asserts stable handshakes on every output, slot-shaped DMA writes (or one whole status ring
+entry for a Reject), reader ports that never write, response queues that never overflow, single
+allocation of pool items, one step per connection at a time, a DataSegmentLength that matches
+the slot's data length, and a Reject that takes the rejected header of its own connection.
 
 ``dv/unit/pdutx_ack`` drives ``cw_pdutx_ack`` alone on up to eight connections with random appends in
 ring order, acknowledged ranges, connection clears and back pressure on ``tx_done``. Its reference

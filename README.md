@@ -34,9 +34,9 @@ document and the known-issues list in `doc/` say what is not built yet.
 | TCP transmit: segmentation, RTO with backoff, fast retransmit and NewReno recovery, SACK scoreboard kept across ACKs with the RFC 6675 pipe and NextSeg, limited transmit, persist and keepalive, zero window with R2Ts queued, early payload fetch | yes | `dv/unit/tcptx_recovery`, `dv/unit/tcptx_retransmit`, `dv/unit/tcptx_macpack`, `dv/top/tests/loss` |
 | Timer wheel and time base | yes | `dv/unit/timer` |
 | Context store with forwarding and init sweep | yes | `dv/unit/ctx` |
-| PDU receive: boundaries, digests, placement, reject records, headers held apart while task answers so other connections flow | yes | `dv/unit/pdurx` |
+| PDU receive: boundaries, digests, placement, headers held apart while task answers so other connections flow | yes | `dv/unit/pdurx` |
 | Sessions and tasks: CmdSN ordering across connections, session state in RAM, task table, R2T engine, backend queues with the backend enable bit | yes | `dv/unit/task`, `dv/top/tests/multi`, `dv/top/tests/top` |
-| Requests for firmware kept in their task buffer, an 8192-byte login slot per connection, immediate requests with one lent entry for Task Management and one for any other request per connection, Reject reason 0x06 when none is left | in part (pings still take an entry, Rejects keep four reject records per connection) | `dv/top/tests/erl`, `dv/unit/task`, `dv/unit/pdurx` |
+| Requests for firmware kept in their task buffer, an 8192-byte login slot per connection, two lent entries per connection for immediate requests with data, Reject reason 0x06 when none is left, every Reject kept in the status ring with the header it carries | in part (pings still take an entry, no ping area) | `dv/top/tests/erl`, `dv/unit/task`, `dv/unit/pdurx` |
 | PDU transmit, AXI master | yes | `dv/unit/pdutx_ack`, `dv/top/tests/*` |
 | Error recovery: level 0; at levels 1 and 2 the Status, Data and R2T SNACK, DataACK, the recovery R2T after a Data-Out digest error or a Data-Out gap inside a sequence, counted against MaxOutstandingR2T, and status retention until ExpStatSN; at level 2 tasks that wait with Time2Retain, connection reinstatement, and task reassignment that restarts a READ on its burst boundaries and a WRITE from ExpDataSN | in part (no R-Data SNACK) | `dv/top/tests/top`, `dv/top/tests/erl`, `dv/unit/erl_snack`, `dv/unit/task_orphan`, `dv/unit/task_reassign` |
 | Registers, exception and event queues with header bytes, interrupt moderation, power control, statistics | yes | `dv/top/tests/fw_regs`, `dv/unit/regmap`, `dv/top/tests/multi` (power and statistics runs) |
