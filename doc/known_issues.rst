@@ -229,9 +229,6 @@ Receive and transmit
 Error recovery
 ~~~~~~~~~~~~~~
 
-- A connection is dropped when a fifth Reject is needed while four earlier Rejects wait for the initiator's
-  ExpStatSN, because each connection has four reject records. No run reaches that limit.
-- A DataACK SNACK at ERL 0 takes no reject record and drops the connection.
 - A task acknowledged by TCP in the cycle in which its connection's retention list is emptied for a
   connection drop is left out of the list. At ERL 1 the sweep frees it, at ERL 2 it waits for reassignment
   or Time2Retain.

@@ -1053,7 +1053,7 @@ what is left out. The four unlabeled cover points of ``cw_rxparse_checker`` are 
      - error: R-Data SNACK, or a SNACK that cannot be answered
    * - ``cover_dropped_without_axi_error``
      - ``EVT_DROPPED`` from erl with no AXI error since reset
-     - error: Reject needed while the reject records are full
+     - connection down: a drop by firmware (``RegErlCmd`` kind 1) or a session abort
    * - ``cover_task_set_full``
      - ``hdr_rsp`` with ``HDR_TASK_SET_FULL``
      - error: ITT table full

@@ -168,7 +168,7 @@ module cw_task_request
           hdr_rsp.data_addr = buffer_addr;
           hdr_rsp.data_limit = current.info.xfer_len;
         end else begin
-          // pdurx places the refused header in a reject record of its own
+          // pdurx passes the refused header to erl for the Reject
           hdr_rsp.verdict = HDR_PROTOCOL_ERROR;
         end
       end

@@ -456,7 +456,7 @@ module tb_pdurx;
         response.verdict inside {HDR_PROTOCOL_ERROR, HDR_TOO_MANY_IMMEDIATE};
 
     // Header record of a request for firmware: a login's at the start of its slot, any other's at
-    // the data limit of its task buffer. A header that fails goes to a reject record instead.
+    // the data limit of its task buffer. A header that fails gets no record.
     if ((pdu.kind == HDR_NON_SCSI || (pdu.kind == HDR_COMMAND &&
                                       response.verdict == HDR_TO_FIRMWARE)) && place && limit_ok) begin
       byte unsigned record[$];
