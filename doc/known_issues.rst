@@ -36,9 +36,13 @@ the expected result and what was seen for most of them.
        and the reference model is told of a PDU only when the initiator model delivers it. The R2T window
        failure that this run showed before is gone.
    * - ``erl/random_erl2``
-     - A Data SNACK for DataSN 0 and 1 of ITT 0x15, after DataSN 0 was lost and DataSN 1 failed its data
-       digest, brings DataSN 0 again but never DataSN 1, so the task does not end within the run's
-       400,000 cycles. The run passed on the previous version. Not analysed.
+     - The scoreboard expects StatSN 2697262430 in a Data-In of ITT 0x21 that carries 2697262431. The
+       SCSI Response of ITT 0x1e before it was dropped by the initiator model's loss impairment, and
+       the reference model is told of a PDU only when the initiator model delivers it, which is the
+       fault of ``erl/random_erl1``. The run used to stop earlier, because a Data-In replay of more
+       than one PDU sent only its first PDU and skipped the rest, a pdutx fault that dates from the
+       first Data SNACK replay. It is fixed, and the Data SNACK for DataSN 0 and 1 of ITT 0x15 now
+       brings both PDUs. Why the run passed before the merge was not looked into.
    * - ``loss/t2i_mix_long``
      - tcptx resends 831324..831376 with no duplicate ACK, no partial ACK and 6 cycles after the RTO was
        restarted, which the sender check takes as a spurious retransmission. The run passed on the

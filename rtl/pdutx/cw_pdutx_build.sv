@@ -177,6 +177,7 @@ module cw_pdutx_build
     logic        restart;
     logic        replay_drop;
     logic [15:0] replay_ahead;
+    logic [15:0] skip_ahead;
     task_tx_t    sent;
     pdu_len_t    burst_mask;
     logic        burst_aligned;
@@ -218,7 +219,11 @@ module cw_pdutx_build
       item.offset = sent.rebase_offset;
       s1_next.bundle.step.item = item;
     end
-    s1_next.skip = (replay || restart) && item.sn[15:0] != item.rebase_sn;
+
+    // Skip only the PDUs ahead of the DataSN to begin with. A replay keeps rebase_sn at that DataSN
+    // for its whole run, so every PDU after it is sent.
+    skip_ahead   = item.rebase_sn - item.sn[15:0];
+    s1_next.skip = (replay || restart) && skip_ahead != '0 && !skip_ahead[15];
 
     // Skipped PDUs keep the segment length the task was sent with
     if ((replay && (s1_next.skip || !item.reason[ReplayResegmentBit])) ||
