@@ -866,6 +866,11 @@ dropped without a trace, so step 2 must have seen ``waiting`` set. A task reache
 limit at the earliest ``retain_seconds`` x 2^20 µs after its drop, and you must not reassign a task
 closer than one unit to that limit, because its end can overtake the command.
 
+An R-Data SNACK that the initiator sends after the reassignment, or at any time at ERL 1 and 2, is
+answered by the block without firmware (Cicada-TOE specification, section Errors). The SCSI Response
+that ends the resend reads the task's sense data again, so you must leave the sense area of a task as
+you wrote it until its entry is free.
+
 Requests that meet
 ------------------
 

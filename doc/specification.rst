@@ -575,8 +575,11 @@ Errors
        status. Otherwise a Reject with reason 0x04
    * - DataACK SNACK at ERL 1 and 2
      - no answer. Data-In below its BegRun can no longer be asked for by a Data SNACK
-   * - R-Data SNACK at ERL 1 and 2
-     - Reject with reason 0x04 (resegmentation not built)
+   * - R-Data SNACK at ERL 1 and 2, BegRun and RunLength 0, for a READ that took the fast path and
+       holds its status or is sending its Data-In
+     - every Data-In from the acknowledged DataSN (see the rule below the table) is sent again with
+       the connection's current segment length, then a SCSI Response that carries the SNACK Tag.
+       Otherwise a Reject with reason 0x04
    * - Reject needed while the connection's four reject records wait for ExpStatSN
      - RST, connection down, ``EVT_DROPPED``
    * - ITT table full
@@ -611,6 +614,18 @@ even when the window is full, because the burst that lost the bytes cannot leave
 
 Data-In bursts end on the multiples of MaxBurstLength from offset 0, also when a reassignment
 restarts a READ in mid-burst. The F bit then falls where the first transmission had it.
+
+An R-Data SNACK is answered after the Data-In and the status that the task has already queued on
+its connection, so the initiator always sees the task's status before the resend (RFC 7143, section
+11.16.3). The resend starts at the BegRun of the last DataACK, or at the DataSN from which a
+reassignment restarted the READ when that is higher, because the ExpDataSN of the TASK REASSIGN
+acknowledges the Data-In below it. Its first Data-In carries that DataSN and the byte offset that
+DataSN had, and the DataSN then grows by one per PDU. Bursts keep their boundaries on the multiples
+of MaxBurstLength. No Data-In of the resend carries status, and each carries the connection's next
+StatSN. The SCSI Response that follows has the status, sense data and StatSN of the status sent
+before, the SNACK Tag in bytes 20 to 23, a residual worked out from the CDB length and the EDTL, and
+an ExpDataSN one above the last resent DataSN. The resend becomes the task's rebase point, so a later
+Data SNACK or reassignment numbers its Data-In as the resend did.
 
 Reset
 -----

@@ -3,8 +3,8 @@ Error recovery (cw_erl)
 
 ``cw_erl`` turns receive errors, AXI errors, connection events and firmware recovery commands into
 Rejects, connection stops and task recovery. This version implements error recovery level 0. Of
-levels 1 and 2 it has the Status SNACK, the R2T SNACK and the Data SNACK (both answered by task, see
-Data and R2T SNACK), the recovery R2T after a Data-Out data digest error or a skipped Data-Out, the
+levels 1 and 2 it has the Status SNACK, the R2T SNACK, the Data SNACK and the R-Data SNACK (all three
+answered by task, see Data and R2T SNACK), the recovery R2T after a Data-Out data digest error or a skipped Data-Out, the
 retention of task
 entries until ExpStatSN (both in task) and the acceptance of DataACK. The section Behaviour at levels
 1 and 2 below lists every difference that an initiator at those levels sees.
@@ -210,6 +210,13 @@ R2Ts or Data-In PDUs than that. task looks the ITT up in the session's hash tabl
      - ``HDR_PROTOCOL_ERROR``, so pdurx writes the SNACK to a reject record and erl sends a Reject
        with reason 0x04 that carries it
 
+An R-Data SNACK (type 3) with BegRun and RunLength 0 takes the same path as a Data/R2T SNACK, with
+the request kind ``HDR_RDATA`` and its SNACK Tag in the CmdSN field. Any other R-Data SNACK goes to erl
+and is rejected. For a READ on the fast path that is sending or holding its status, task sends pdutx
+a Data-In replay with the rdata mark, beginning at the task's acknowledged DataSN, with the task's
+status and sense length. pdutx answers it as the section Errors of the specification states. Every
+other R-Data SNACK gets ``HDR_PROTOCOL_ERROR`` and a Reject of reason 0x04, as above.
+
 A DataACK (type 2) names its task in the Target Transfer Tag, so pdurx sends it to task as a Data-Out
 header with the same immediate mark and CmdSN layout, and task finds the entry without a lookup. When
 the tag names a live READ of the same connection and generation, task keeps BegRun as the task's
@@ -368,8 +375,7 @@ above, with these differences and no others:
   11.7.2) allows. A DataACK SNACK is taken as the section Data and R2T SNACK describes, and frees no
   memory.
 * A Status SNACK is answered as the section Status SNACK describes.
-* A Data/R2T SNACK is answered as the section Data and R2T SNACK describes. An R-Data SNACK is
-  answered by a Reject of reason 0x04 that carries the SNACK's header, and nothing is retransmitted.
+* A Data/R2T SNACK and an R-Data SNACK are answered as the section Data and R2T SNACK describes.
 * After the Reject for a Data-Out with a data digest error, task sends a recovery R2T (RFC 7143,
   section 11.8) for exactly the failed PDU's range: Buffer Offset and Desired Data Transfer Length are
   the Buffer Offset and DataSegmentLength of the failed Data-Out, R2TSN is the task's next R2TSN, and
@@ -598,8 +604,13 @@ Level 2 limits
 Not built yet
 ^^^^^^^^^^^^^
 
-* Level 1: R-Data SNACK (it needs a SCSI Response with the SNACK Tag). A DataACK frees no memory,
-  because the task buffer is kept for the status anyway.
+* A DataACK frees no memory, because the task buffer is kept for the status anyway.
+* A Status SNACK for the StatSN of a task that was answered after an R-Data SNACK replays the PDU
+  that first carried the status, not the SCSI Response with the SNACK Tag, because that response is
+  not copied to the status ring.
+* The SCSI Response after an R-Data SNACK takes its StatSN from the task's status. Should the
+  status not have been sent when the resend ends, which the order of the work list prevents, the
+  response would carry the next StatSN without taking it.
 * The gap check needs a later Data-Out of the same sequence. A skipped last Data-Out of a sequence,
   or a skipped first and last one, is not found, and the task waits. At level 0 no gap is judged.
   DataPDUInOrder and DataSequenceInOrder do not reach task, and the check assumes both are Yes.

@@ -124,7 +124,10 @@ only they are copied to the status ring.
      - yes
    * - ``TXW_DATA_RESEND``
      - Data-In replay (``cw_pkg::datain_replay_t``, see the erl unit): PDUs from the given DataSN,
-       rebuilt from the rebase point, with the folded status and its old StatSN on the last one
+       rebuilt from the rebase point, with the folded status and its old StatSN on the last one. An
+       R-Data replay instead sends every PDU to the last byte with the current segment length,
+       moves the task's rebase point to its first PDU and ends with a SCSI Response that carries
+       the SNACK Tag and the old StatSN
      - unchanged
      - no
    * - ``TXW_STATUS_RESEND``

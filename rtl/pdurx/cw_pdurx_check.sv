@@ -307,15 +307,19 @@ module cw_pdurx_check
   // Decode the header. A Data/R2T SNACK goes to task, which finds its task by ITT and answers it.
   // BegRun and RunLength travel in the CmdSN field, 16 bits each, because task numbers no more
   // R2Ts or Data-In than that. A SNACK that names more goes to erl, which rejects it. A DataACK
-  // names its task in the Target Transfer Tag, so it travels as a Data-Out header.
+  // names its task in the Target Transfer Tag, so it travels as a Data-Out header. An R-Data
+  // SNACK goes to task only with BegRun and RunLength 0, and its SNACK Tag takes the CmdSN field.
   function automatic logic snack_to_task(logic [BhsWidth-1:0] bhs);
     logic [3:0] snack_type;
+    logic [31:0] begin_run;
+    logic [31:0] run_length;
     snack_type = bhs[8*BhsFlagsByte+:4];
-    return bhs[8*BhsOpcodeByte+:6] == OP_SNACK_REQ && bhs_word(
-        bhs, BhsBufferOffsetByte
-    ) <= 32'hffff && bhs_word(
-        bhs, BhsBufferOffsetByte + 4
-    ) <= 32'hffff && (snack_type == 4'(SNACK_DATA_R2T) || snack_type == 4'(SNACK_DATA_ACK));
+    begin_run = bhs_word(bhs, BhsBufferOffsetByte);
+    run_length = bhs_word(bhs, BhsBufferOffsetByte + 4);
+    return bhs[8*BhsOpcodeByte+:6] == OP_SNACK_REQ && begin_run <= 32'hffff &&
+        run_length <= 32'hffff &&
+        (snack_type == 4'(SNACK_DATA_R2T) || snack_type == 4'(SNACK_DATA_ACK) ||
+         (snack_type == 4'(SNACK_RDATA) && begin_run == '0 && run_length == '0));
   endfunction
 
   function automatic logic needs_task(logic [BhsWidth-1:0] bhs);
@@ -353,6 +357,10 @@ module cw_pdurx_check
       message.cmd_sn = {
         16'(bhs_word(bhs, BhsBufferOffsetByte)), 16'(bhs_word(bhs, BhsBufferOffsetByte + 4))
       };
+      if (bhs[8*BhsFlagsByte+:4] == 4'(SNACK_RDATA)) begin
+        message.kind = HDR_RDATA;
+        message.cmd_sn = bhs_word(bhs, BhsTttByte);
+      end
     end
     return message;
   endfunction

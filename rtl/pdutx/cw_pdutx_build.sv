@@ -86,6 +86,7 @@ module cw_pdutx_build
     logic        overflow;
     logic        replay;
     logic        restart_first;
+    logic        rdata;
     logic [31:0] residual_count;
     pdu_len_t    data_len;
     addr_t       data_addr;
@@ -174,6 +175,8 @@ module cw_pdutx_build
     item_t       item;
     pdu_len_t    seg_len;
     logic        replay;
+    logic        rdata;
+    logic        rdata_response;
     logic        restart;
     logic        replay_drop;
     logic [15:0] replay_ahead;
@@ -193,6 +196,7 @@ module cw_pdutx_build
     // Place a Data-In replay at its start: the given offset, or the task's rebase point. The
     // DataSN to begin with is kept in rebase_sn, and the PDUs before it are skipped.
     replay = item.kind == TXW_DATA_RESEND;
+    rdata = replay && item.reason[ReplayRdataBit];
     replay_drop = 1'b0;
     replay_ahead = '0;
     if (replay && !item.started) begin
@@ -205,8 +209,18 @@ module cw_pdutx_build
           item.length - pdu_len_t'(item.offset) : '0;
       replay_ahead = item.rebase_sn - item.sn[15:0];
       replay_drop = sent.segment_len == '0 || item.length == '0 || replay_ahead[15];
+
+      // Start an R-Data replay at the rebase point when the last DataACK lies below it, because
+      // the ExpDataSN of a reassignment acknowledged those PDUs. It always ends with a response.
+      if (rdata && (replay_ahead[15] || sent.segment_len == '0)) begin
+        item.rebase_sn = item.sn[15:0];
+      end
+      if (rdata) begin
+        replay_drop = 1'b0;
+      end
       s1_next.bundle.step.item = item;
     end
+    rdata_response = rdata && item.length == '0;
 
     // Restart a reassigned READ at the rebase point and skip up to its DataSN, so its bursts are
     // counted from where the first transmission put them. The engine gives the restart offset,
@@ -235,7 +249,7 @@ module cw_pdutx_build
     // restarts the transfer in mid-burst, so the initiator never sees a longer sequence. Only a
     // power-of-two length is aligned, because any other would need a divide.
     burst_mask = s1_next.max_burst - pdu_len_t'(1);
-    burst_aligned = item.kind == TXW_DATA_IN && (s1_next.max_burst & burst_mask) == '0;
+    burst_aligned = (item.kind == TXW_DATA_IN || rdata) && (s1_next.max_burst & burst_mask) == '0;
     if (item.started) begin
       s1_next.burst_left = item.burst_left;
     end else if (burst_aligned) begin
@@ -257,8 +271,13 @@ module cw_pdutx_build
               item.length != '0 ? PDU_DATA_IN : PDU_RESPONSE;
         end
         TXW_DATA_RESEND: begin
-          s1_next.pdu_kind = !replay_drop && !s1_next.skip ? PDU_DATA_IN : PDU_NONE;
-          s1_next.skip = s1_next.skip && !replay_drop;
+          if (rdata_response) begin
+            s1_next.pdu_kind = PDU_RESPONSE;
+            s1_next.skip = 1'b0;
+          end else begin
+            s1_next.pdu_kind = !replay_drop && !s1_next.skip ? PDU_DATA_IN : PDU_NONE;
+            s1_next.skip = s1_next.skip && !replay_drop;
+          end
         end
         TXW_STATUS, TXW_STATUS_RESEND: s1_next.pdu_kind = PDU_RESPONSE;
         TXW_R2T, TXW_RECOVERY_R2T: s1_next.pdu_kind = PDU_R2T;
@@ -321,12 +340,19 @@ module cw_pdutx_build
     // A replay carries the status again with its old StatSN when the task folded it into its
     // last Data-In. The residual is worked out afresh from the CDB length and the EDTL.
     s2_next.replay = item.kind == TXW_DATA_RESEND;
+    s2_next.rdata = s2_next.replay && item.reason[ReplayRdataBit];
     s2_next.restart_first = item.kind == TXW_DATA_IN && item.reason[DataInRestartBit] &&
         !s1_q.skip && item.sn[15:0] == item.rebase_sn;
-    if (s2_next.replay && s1_q.pdu_kind == PDU_DATA_IN && s2_next.last_data && sent.status_sent &&
-        sent.scsi_status == ScsiGood && !sent.sense_valid) begin
+    asked = pdu_len_t'(command.blocks) << cfg.lun_block_shift[command.lun];
+    if (s2_next.replay && !s2_next.rdata && s1_q.pdu_kind == PDU_DATA_IN && s2_next.last_data &&
+        sent.status_sent && sent.scsi_status == ScsiGood && !sent.sense_valid) begin
       s2_next.fold = 1'b1;
-      asked = pdu_len_t'(command.blocks) << cfg.lun_block_shift[command.lun];
+      s2_next.residual_count = command.edtl > asked ? 32'(command.edtl - asked) :
+          32'(asked - command.edtl);
+    end
+
+    // The response after an R-Data replay works out its residual the same way
+    if (s2_next.rdata) begin
       s2_next.residual_count = command.edtl > asked ? 32'(command.edtl - asked) :
           32'(asked - command.edtl);
     end
@@ -334,7 +360,7 @@ module cw_pdutx_build
     // A residual is an underflow when less than the expected length moved
     if (s1_q.pdu_kind == PDU_DATA_IN) begin
       moved = 24'(item.offset) + s1_q.seg;
-    end else if (item.kind == TXW_DATA_IN) begin
+    end else if (item.kind == TXW_DATA_IN || s2_next.rdata) begin
       moved = 24'(item.offset);
     end else begin
       moved = item.length;
@@ -355,7 +381,7 @@ module cw_pdutx_build
     s2_next.task_final = ((s2_next.fold && !s2_next.replay) ||
                           (s1_q.pdu_kind == PDU_RESPONSE && !resend) ||
                           item.kind == TXW_NOP_REPLY) && s1_q.pdu_kind != PDU_NONE;
-    s2_next.task_write = s1_q.pdu_kind != PDU_NONE && !s2_next.replay &&
+    s2_next.task_write = s1_q.pdu_kind != PDU_NONE && (!s2_next.replay || s2_next.rdata) &&
         (s1_q.pdu_kind == PDU_DATA_IN || s2_next.task_final);
 
     // Data segment of the slot
@@ -397,7 +423,8 @@ module cw_pdutx_build
     s2_next.stat_sn_used = item.kind == TXW_STATUS_RESEND ? item.sn : pdu.stat_sn;
     // A replayed Data-In names the StatSN of its task's status once that was sent, which is what
     // the original carried unless another status went out between the two
-    if (s2_next.replay && sent.status_sent) begin
+    if (s2_next.replay && sent.status_sent &&
+        !(s2_next.rdata && s1_q.pdu_kind == PDU_DATA_IN)) begin
       s2_next.stat_sn_used = sent.stat_sn;
     end
     s2_next.stat_sn_next = pdu.stat_sn + 32'(s2_next.advance);
@@ -422,13 +449,20 @@ module cw_pdutx_build
       if (!s1_q.skip && !s2_next.replay) begin
         s2_next.item_next.reason[DataInRestartBit] = 1'b0;
       end
+
+      // Keep the offset of the first PDU an R-Data replay sends, its new rebase point
+      if (s2_next.rdata && !s1_q.skip && item.sn[15:0] == item.rebase_sn) begin
+        s2_next.item_next.rebase_offset = item.offset;
+      end
     end
 
     // A replay ends at the last byte or after its run of PDUs, and skips on until its DataSN
     s2_next.item_done = !(s1_q.pdu_kind == PDU_DATA_IN && !(s2_next.last_data &&
                                                              (s2_next.fold || resend))) &&
         !s1_q.skip;
-    if (s2_next.replay) begin
+    if (s2_next.rdata) begin
+      s2_next.item_done = !(s1_q.pdu_kind == PDU_DATA_IN || s1_q.skip);
+    end else if (s2_next.replay) begin
       if (s1_q.pdu_kind == PDU_DATA_IN && item.residual != '0) begin
         s2_next.item_next.residual = item.residual - 32'd1;
       end
@@ -532,10 +566,14 @@ module cw_pdutx_build
         bhs = put_byte(bhs, 1, {5'b10000, s2_q.overflow, s2_q.underflow, 1'b0});
         bhs = put_byte(bhs, 3, item.status);
         bhs = put_word(bhs, 16, item.itt);
+        bhs = put_word(bhs, 20, s2_q.rdata ? item.residual : 32'd0);
         bhs = put_word(bhs, 24, s2_q.stat_sn_used);
-        bhs = put_word(bhs, 36,
-                       item.kind == TXW_DATA_IN ? item.sn : 32'(s2_q.bundle.task_cmd.r2t_sn));
-        bhs = put_word(bhs, 44, item.residual);
+        bhs = put_word(
+          bhs,
+          36,
+          item.kind == TXW_DATA_IN || s2_q.rdata ? item.sn : 32'(s2_q.bundle.task_cmd.r2t_sn)
+        );
+        bhs = put_word(bhs, 44, s2_q.rdata ? s2_q.residual_count : item.residual);
       end
       PDU_R2T: begin
         bhs = put_byte(bhs, 0, {2'b00, OP_R2T});
@@ -658,7 +696,10 @@ module cw_pdutx_build
       task_new.next_data_sn = 16'(item.sn) + 16'd1;
       task_new.final_sent = s2_q.last_data;
     end
-    task_new.in_list = !s2_q.item_done;
+    // A replay has an item of its own, so the task's list flag stays
+    if (!s2_q.replay) begin
+      task_new.in_list = !s2_q.item_done;
+    end
     if (s2_q.task_final) begin
       task_new.scsi_status = item.status;
       task_new.stat_sn = s2_q.stat_sn_used;

@@ -772,7 +772,8 @@ package cw_pkg;
     HDR_COMMAND     = 3'd0,
     HDR_NON_SCSI    = 3'd1,
     HDR_DATA_OUT    = 3'd2,
-    HDR_SNACK       = 3'd3
+    HDR_SNACK       = 3'd3,
+    HDR_RDATA       = 3'd4
   } hdr_kind_e;
 
   typedef struct packed {
@@ -893,7 +894,9 @@ package cw_pkg;
   // begin_sn are rebuilt from the task's rebase point with its old segment length and skipped,
   // unless offset_given names the byte offset of begin_sn. From begin_sn on, run_length PDUs are
   // sent (0 sends every PDU up to the last byte), with the connection's current segment length
-  // when resegment is set.
+  // when resegment is set. An R-Data replay (rdata) sends every PDU from begin_sn, becomes the
+  // task's new rebase point and ends with a SCSI Response that carries snack_tag, status and
+  // sense_len.
   typedef struct packed {
     conn_t       conn;
     task_t       task_index;
@@ -905,12 +908,18 @@ package cw_pkg;
     offset_t     begin_offset;
     sn_t         run_length;
     logic        resegment;
+    logic        rdata;
+    logic [31:0] snack_tag;
+    logic [7:0]  status;
+    logic [7:0]  sense_len;
   } datain_replay_t;
 
   localparam int unsigned ReplayOffsetGivenBit = 0;
   localparam int unsigned ReplayResegmentBit = 1;
   // A TXW_DATA_IN that restarts a reassigned READ at sn counts its bursts from the rebase point
   localparam int unsigned DataInRestartBit = 2;
+  // An R-Data replay carries its SNACK Tag in the residual field, because its run has no length
+  localparam int unsigned ReplayRdataBit = 3;
 
   // Pack a replay request into its work item
   function automatic tx_work_t datain_replay_work(datain_replay_t replay);
@@ -924,9 +933,12 @@ package cw_pkg;
     work.length = replay.length;
     work.sn = replay.begin_sn;
     work.offset = replay.begin_offset;
-    work.residual = replay.run_length;
+    work.residual = replay.rdata ? replay.snack_tag : replay.run_length;
+    work.status = replay.status;
+    work.sense_len = replay.sense_len;
     work.reason[ReplayOffsetGivenBit] = replay.offset_given;
     work.reason[ReplayResegmentBit] = replay.resegment;
+    work.reason[ReplayRdataBit] = replay.rdata;
     return work;
   endfunction
 

@@ -69,6 +69,7 @@ package cw_task_pkg;
     logic         check_generation;
     logic [3:0]   generation;
     logic         immediate;
+    logic         rdata;
     sn_t          cmd_sn;
     logic [31:0]  itt;
     cmd_info_t    info;

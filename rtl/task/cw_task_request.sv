@@ -23,9 +23,11 @@ module cw_task_request
 );
 
   // A SNACK arrives as an immediate lookup, with BegRun and RunLength in its CmdSN. A DataACK
-  // names its task by Target Transfer Tag, the others by ITT.
+  // names its task by Target Transfer Tag, the others by ITT. An R-Data SNACK carries its SNACK
+  // Tag in the CmdSN instead, because its BegRun and RunLength are always 0.
   logic           snack;
   logic           snack_data_ack;
+  logic           snack_rdata;
   logic           snack_below_ack;
   logic           snack_task_live;
   logic    [15:0] snack_beg_run;
@@ -39,6 +41,7 @@ module cw_task_request
   assign snack_beg_run = stage_request_q.cmd_sn[31:16];
   assign snack_run_length = stage_request_q.cmd_sn[15:0];
   assign snack_data_ack = snack && stage_request_q.check_generation;
+  assign snack_rdata = snack && stage_request_q.rdata;
   assign snack_below_ack = 16'(snack_beg_run - current.data_acked) >= 16'h8000;
   assign snack_task_live = stage_request_q.found && current.state != TASK_FREE &&
       current.conn == stage_request_q.conn;
@@ -129,6 +132,33 @@ module cw_task_request
               next.data_acked = snack_beg_run;
             end
           end
+        end else if (snack_rdata) begin
+          // R-Data SNACK at ERL 1 and 2: resend every Data-In of a READ from the last DataACK
+          // with the current segment length, then a SCSI Response with the SNACK Tag
+          hdr_rsp.verdict = HDR_DISCARD;
+          if (!snack_task_live || current.ending || current.params.erl == 2'd0 ||
+              current.kind != KIND_READ ||
+              !(current.state == TASK_SENDING || current.state == TASK_STATUS_SENT)) begin
+            hdr_rsp.verdict = HDR_PROTOCOL_ERROR;
+          end else begin
+            work_push = 1'b1;
+            work = datain_replay_work('{
+                conn: current.conn,
+                task_index: stage_task_q,
+                itt: current.itt,
+                data_addr: buffer_addr,
+                length: current.info.xfer_len,
+                begin_sn: 32'(current.data_acked),
+                offset_given: 1'b0,
+                begin_offset: '0,
+                run_length: '0,
+                resegment: 1'b1,
+                rdata: 1'b1,
+                snack_tag: stage_request_q.cmd_sn,
+                status: current.done_status,
+                sense_len: current.done_sense_len
+            });
+          end
         end else if (snack) begin
           // Data/R2T SNACK at ERL 1 and 2: resend the named R2Ts one a pass from the
           // newest back, or hand the Data-In run to pdutx. Anything else is rejected.
@@ -155,7 +185,11 @@ module cw_task_request
                 offset_given: 1'b0,
                 begin_offset: '0,
                 run_length: 32'(snack_run_length),
-                resegment: 1'b0
+                resegment: 1'b0,
+                rdata: 1'b0,
+                snack_tag: '0,
+                status: '0,
+                sense_len: '0
             });
           end
         end else if (stage_request_q.found && current.info.write_dir && !current.ending &&

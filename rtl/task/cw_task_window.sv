@@ -515,6 +515,7 @@ module cw_task_window
             pass_valid = 1'b1;
             pass_source = SOURCE_HASH;
             pass_request.kind = ENG_LOOKUP;
+            pass_request.rdata = head_kind == HDR_RDATA;
             hash_lookup = 1'b1;
           end
         end

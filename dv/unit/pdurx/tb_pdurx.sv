@@ -208,6 +208,7 @@ module tb_pdurx;
     hdr_kind_e          kind;
     hdr_kind_e          request_kind;
     bit                 snack_lookup;
+    bit                 rdata;
 
     function automatic logic [31:0] word(int first);
       return {bhs[first], bhs[first+1], bhs[first+2], bhs[first+3]};
@@ -364,11 +365,18 @@ module tb_pdurx;
       {pdu.bhs[40], pdu.bhs[41], pdu.bhs[42], pdu.bhs[43]} = 32'(offset);
     end
 
-    // Half the SNACKs are Data/R2T SNACKs or DataACKs whose BegRun and RunLength fit 16 bits
+    // Half the SNACKs are Data/R2T SNACKs or DataACKs whose BegRun and RunLength fit 16 bits, or
+    // R-Data SNACKs with both 0
     if (pdu.opcode == OP_SNACK_REQ && chance(50)) begin
-      pdu.bhs[1][3:0] = chance(50) ? 4'(SNACK_DATA_R2T) : 4'(SNACK_DATA_ACK);
+      pdu.bhs[1][3:0] = chance(40) ? 4'(SNACK_DATA_R2T) : chance(60) ? 4'(SNACK_DATA_ACK) :
+          4'(SNACK_RDATA);
       {pdu.bhs[40], pdu.bhs[41]} = 16'h0000;
       {pdu.bhs[44], pdu.bhs[45]} = 16'h0000;
+      if (pdu.bhs[1][3:0] == 4'(SNACK_RDATA)) begin
+        {pdu.bhs[42], pdu.bhs[43]} = 16'h0000;
+        {pdu.bhs[46], pdu.bhs[47]} = 16'h0000;
+        {pdu.bhs[20], pdu.bhs[21], pdu.bhs[22], pdu.bhs[23]} = $urandom;
+      end
     end
     pdu.bhs[4] = 8'(ahs_words);
     {pdu.bhs[5], pdu.bhs[6], pdu.bhs[7]} = 24'(pdu.dsl);
@@ -379,10 +387,12 @@ module tb_pdurx;
     if (force_data_bad >= 0) pdu.data_bad = force_data_bad != 0;
     pdu.kind = pdu.opcode == OP_SCSI_CMD ? HDR_COMMAND : pdu.opcode == OP_DATA_OUT ?
         HDR_DATA_OUT : pdu.opcode == OP_SNACK_REQ ? HDR_SNACK : HDR_NON_SCSI;
-    pdu.snack_lookup = pdu.opcode == OP_SNACK_REQ && pdu.word(40) < 32'h10000 &&
+    pdu.rdata = pdu.opcode == OP_SNACK_REQ && pdu.bhs[1][3:0] == 4'(SNACK_RDATA) &&
+        pdu.word(40) == 0 && pdu.word(44) == 0;
+    pdu.snack_lookup = pdu.rdata || pdu.opcode == OP_SNACK_REQ && pdu.word(40) < 32'h10000 &&
         pdu.word(44) < 32'h10000 && pdu.bhs[1][3:0] inside {4'(SNACK_DATA_R2T), 4'(SNACK_DATA_ACK)};
     pdu.request_kind = pdu.snack_lookup && pdu.bhs[1][3:0] == 4'(SNACK_DATA_ACK) ? HDR_DATA_OUT :
-        pdu.kind;
+        pdu.rdata ? HDR_RDATA : pdu.kind;
     pdu.needs_request = !header_bad && (pdu.snack_lookup ||
                                         pdu.opcode inside {OP_SCSI_CMD, OP_DATA_OUT, OP_NOP_OUT,
                                                            OP_TEXT_REQ, OP_TMF_REQ, OP_LOGOUT_REQ,
@@ -589,12 +599,13 @@ module tb_pdurx;
         fail($sformatf("unexpected hdr_req conn %0d", conn));
       pdu = conn_pdus[conn][request_ptr[conn]++];
       // A Data-Out's I bit is reserved and passed as 0, and a SNACK for task is immediate with
-      // BegRun and RunLength in its CmdSN
+      // BegRun and RunLength in its CmdSN, or the SNACK Tag of an R-Data SNACK
       if (request.kind != pdu.request_kind || request.session != conn_session[conn] ||
           request.immediate != (pdu.snack_lookup || pdu.opcode == OP_LOGIN_REQ ||
                                 (pdu.bhs[0][6] && pdu.opcode != OP_DATA_OUT)) ||
-          request.cmd_sn != (pdu.snack_lookup ? {pdu.word(40)[15:0], pdu.word(44)[15:0]} :
-                             pdu.word(24)) || request.itt != pdu.word(
+          request.cmd_sn != (pdu.rdata ? pdu.word(20) : pdu.snack_lookup ?
+                             {pdu.word(40)[15:0], pdu.word(44)[15:0]} : pdu.word(24)) ||
+          request.itt != pdu.word(
               16
           ) || request.ttt != pdu.word(
               20
