@@ -133,12 +133,10 @@ Not built yet
   could go, a partial ACK at or above HighRxt and RescueRxt resends ``snd_una`` at once as in RFC 6582, and
   the NextSeg cursor runs only while less than 256 KiB is outstanding. After an RTO the sender goes back to ``snd_una`` under slow start and skips
   SACKed blocks, but does not resume NextSeg proper. The scoreboard keeps the four lowest blocks.
-- erl and task answer the Status, Data and R2T SNACK and the DataACK at levels 1 and 2. The R-Data SNACK is
-  answered by a Reject (reason 0x04). Resegmentation after an R-Data SNACK (RFC 7143, section 11.16.3),
-  with the SCSI Response that carries the SNACK Tag, is not built, so ``erl/drop_read_rdata_snack`` still
-  expects the Reject. The recovery R2T is sent after a Data-Out digest error and for a Data-Out skipped
+- erl and task answer the Status, Data, R2T and R-Data SNACK and the DataACK at levels 1 and 2. The
+  recovery R2T is sent after a Data-Out digest error and for a Data-Out skipped
   inside a sequence, but not for a skipped last Data-Out of a sequence, which no later PDU reveals. A Data
-  SNACK is answered only for READs that took the fast path.
+  SNACK or R-Data SNACK is answered only for READs that took the fast path.
 - At level 2 the tasks of a dropped connection wait for Time2Retain, and reinstatement and task reassignment
   by ``RegErlCmd`` kinds 7 and 2 are built, and ``task/erl2``, ``erl/drop_read``, ``erl/drop_write``,
   ``erl/drop_read_smaller_segment``, ``erl/drop_reuse`` and ``erl/header_digest_in_erl2`` pass. A READ
@@ -311,9 +309,18 @@ Testbench
 - The reference model is told of a target PDU only when the initiator model delivers it, so a Data-In
   with status that the initiator's loss impairment drops is never counted, and the model then expects
   the StatSN of that status in the next PDU.
-- The block answers an R-Data SNACK with a Reject (reason 0x04), as the specification states, although
-  RFC 7143, section 11.16.3, has the initiator use an R-Data SNACK after reassignment to a connection with
-  another MaxRecvDataSegmentLength and the target resegment.
+- An R-Data SNACK is answered only after every Data-In and the status that the task had already queued
+  on its connection, so a READ asked for in mid-transfer is sent to its end and then again from the
+  acknowledged DataSN. The initiator model relies on this order. Only ``erl/drop_read_rdata_snack``
+  sends an R-Data SNACK, once, right after a reassignment. No run sends one for a READ whose status
+  was not GOOD, carried sense data or had a residual, or at level 1. The cover point
+  ``cover_rdata_resent`` came after the coverage figures above and is not in their count.
+- A Status SNACK for the StatSN of a READ answered after an R-Data SNACK replays the PDU that first
+  carried the status, not the SCSI Response with the SNACK Tag, because that response is not copied to
+  the status ring. RFC 7143, section 11.16.3, asks for the latest content.
+- A Data-In replay, also one for an R-Data SNACK, reads the task's buffer and transmit entry on each
+  step, and nothing holds the task entry until the replay has ended. This was found by reading the
+  RTL and has not been probed.
 - The first version of the task unit run ``task/idle`` held more live tasks and met TASK SET FULL at 221 live
   tasks under the former 64-set ITT hash. The committed run holds fewer. The hash now has 128 sets with the
   session spread over them, and ``multi/idle_sessions`` passes with it.

@@ -708,9 +708,13 @@ named otherwise.
        SNACK that is answered with the same 4 KiB PDU (design review row 6)
    * - ``drop_read_rdata_snack``
      - as ``drop_read``, with MaxRecvDataSegmentLength 4096 on the new connection, and an R-Data SNACK
-       (BegRun 0, RunLength 0, SNACK Tag 0x5a5a) for the READ as soon as the TASK REASSIGN is answered
-     - a Reject with reason 0x04 that carries the SNACK's header within 200,000 cycles (specification,
-       section Errors), then the rest of the READ, GOOD status and the flash data
+       (BegRun 0, RunLength 0, SNACK Tag 0x5a5a) for the READ as soon as the TASK REASSIGN is answered,
+       while the Data-In arrive on the new connection
+     - the rest of the READ and its status as in ``drop_read``, then every Data-In again from the
+       acknowledged DataSN in 4 KiB segments with no status, and a SCSI Response with the SNACK Tag,
+       the StatSN of the status and ExpDataSN after the last resent DataSN (specification, section
+       Errors). The reference model predicts each PDU, the run counts the resent Data-In from the
+       initiator's own record of offsets, and no Reject may arrive
    * - ``drop_read_odd_burst``
      - as ``drop_read``, with MaxBurstLength and FirstBurstLength 40 KiB, so the READ restarts 32 KiB into a
        burst
@@ -1051,7 +1055,10 @@ what is left out. The four unlabeled cover points of ``cw_rxparse_checker`` are 
      - error: Data/R2T SNACK answered for a READ
    * - ``cover_snack_rejected``
      - a Reject with reason 0x04 from erl after a SNACK on ``rx_error``
-     - error: R-Data SNACK, or a SNACK that cannot be answered
+     - error: a SNACK that cannot be answered
+   * - ``cover_rdata_resent``
+     - ``TXW_DATA_RESEND`` work from task with the R-Data mark
+     - error: R-Data SNACK answered
    * - ``cover_dropped_without_axi_error``
      - ``EVT_DROPPED`` from erl with no AXI error since reset
      - error: Reject needed while the reject records are full

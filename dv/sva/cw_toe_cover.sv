@@ -372,6 +372,10 @@ module cw_toe_cover
   cover property (@(posedge clk) disable iff (!rst_n)
       (erl_work && erl_work_data.kind == TXW_DATA_RESEND) ||
       (task_work && task_work_data.kind == TXW_DATA_RESEND));
+  cover_rdata_resent :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      task_work && task_work_data.kind == TXW_DATA_RESEND &&
+      task_work_data.reason[ReplayRdataBit]);
   cover_snack_rejected :
   cover property (@(posedge clk) disable iff (!rst_n)
       erl_work && erl_work_data.kind == TXW_REJECT && erl_work_data.reason == RejectProtocolError &&

@@ -74,6 +74,19 @@ class cw_tb_iscsi_task;
   longint unsigned finished_at;
   string conn_name;
 
+  // Data-In the target no longer resends: the BegRun of the last DataACK, or the ExpDataSN of a
+  // reassignment when higher, and the end offset of each DataSN taken
+  int unsigned acked_data_sn;
+  int unsigned data_end[int unsigned];
+
+  // R-Data SNACK sent: its tag, the DataSN the resend starts at, and whether the Data-In sent
+  // before it have ended with their status
+  bit rdata_pending;
+  bit rdata_resending;
+  bit [31:0] rdata_tag;
+  int unsigned rdata_data_sn;
+  int unsigned rdata_resent;
+
   // result
   bit done;
   bit rejected;
@@ -265,6 +278,10 @@ class cw_tb_iscsi_conn extends cw_tb_app;
       ISCSI_R2T: carries = 1;
       default: ;
     endcase
+    if (session.repeats_status(pdu)) begin
+      session.update_window(this, pdu.exp_cmd_sn(), pdu.max_cmd_sn());
+      return;
+    end
     if ((advances || carries) && pdu.stat_sn() != exp_stat_sn) begin
       stat_sn_gaps++;
       if (strict)
@@ -873,6 +890,36 @@ class cw_tb_iscsi_session extends cw_tb_app;
     conn.send_pdu(pdu);
   endfunction
 
+  // Ask for every unacknowledged Data-In of a READ again with the current segment length
+  // (RFC 7143, section 11.16.3). The Data-In already on their way end with their status, and the
+  // resend follows them.
+  function void rdata_snack(cw_tb_iscsi_conn conn, cw_tb_iscsi_task task_entry, bit [31:0] tag);
+    if (!task_entry.is_read || task_entry.done) fail("R-Data SNACK for a task that is not an open READ");
+    task_entry.rdata_pending = 1;
+    task_entry.rdata_resending = 0;
+    task_entry.rdata_tag = tag;
+    task_entry.rdata_data_sn = task_entry.acked_data_sn;
+    snack(conn, 4'd3, task_entry.itt, tag, 0, 0, task_entry.lun);
+  endfunction
+
+  // Start taking the resend after the status that ended the Data-In before the R-Data SNACK
+  local function void rdata_rewind(cw_tb_iscsi_task task_entry);
+    int unsigned start = task_entry.rdata_data_sn;
+    if (start != 0 && !task_entry.data_end.exists(start - 1))
+      fail($sformatf("ITT 0x%08x: R-Data resend from DataSN %0d, which was never received",
+                     task_entry.itt, start));
+    task_entry.rdata_resending = 1;
+    task_entry.next_data_sn = start;
+    task_entry.bytes_in = start == 0 ? 0 : task_entry.data_end[start-1];
+    task_entry.burst_bytes = task_entry.bytes_in % negotiated.max_burst_length;
+  endfunction
+
+  // A response that repeats the StatSN of a status taken before
+  function bit repeats_status(cw_tb_iscsi_pdu pdu);
+    return pdu.opcode() == ISCSI_SCSI_RSP && tasks.exists(pdu.itt()) &&
+        tasks[pdu.itt()].rdata_resending;
+  endfunction
+
   //--------------------------------------------------------------------------------------------
   // Responses
 
@@ -906,6 +953,8 @@ class cw_tb_iscsi_session extends cw_tb_app;
     if (negotiated.data_pdu_in_order && offset != task_entry.bytes_in)
       fail($sformatf("Data-In offset %0d, expected %0d", offset, task_entry.bytes_in));
     for (int unsigned i = 0; i < length; i++) task_entry.read_data[offset+i] = pdu.data[i];
+    task_entry.data_end[pdu.data_sn()] = offset + length;
+    if (task_entry.rdata_resending) task_entry.rdata_resent++;
     task_entry.bytes_in += length;
     task_entry.burst_bytes += length;
     if (task_entry.burst_bytes > negotiated.max_burst_length)
@@ -913,18 +962,22 @@ class cw_tb_iscsi_session extends cw_tb_app;
     if (pdu.final_bit()) task_entry.burst_bytes = 0;
 
     // Acknowledge when asked, at ERL 1 and 2
-    if (pdu.bhs[1][6] && negotiated.error_recovery_level > 0)
+    if (pdu.bhs[1][6] && negotiated.error_recovery_level > 0) begin
       snack(conn, 4'd2, task_entry.itt, pdu.ttt(), pdu.data_sn() + 1, 0, task_entry.lun);
+      if (pdu.data_sn() + 1 > task_entry.acked_data_sn) task_entry.acked_data_sn = pdu.data_sn() + 1;
+    end
 
     // Status folded into the last Data-In
     if (pdu.bhs[1][0]) begin
       if (!pdu.final_bit()) fail("Data-In with status but without F");
+      if (task_entry.rdata_resending) fail({"status in a Data-In resent for R-Data: ", pdu.summary()});
       task_entry.status = pdu.bhs[3];
       task_entry.residual_overflow = pdu.bhs[1][2];
       task_entry.residual_underflow = pdu.bhs[1][1];
       task_entry.residual = pdu.residual();
       check_residual(task_entry);
-      complete(conn, task_entry);
+      if (task_entry.rdata_pending) rdata_rewind(task_entry);
+      else complete(conn, task_entry);
     end
   endfunction
 
@@ -980,6 +1033,15 @@ class cw_tb_iscsi_session extends cw_tb_app;
       fail($sformatf(
            "ExpDataSN %0d, expected %0d: %s", pdu.data_sn(), expected_data_sn, pdu.summary()));
     check_residual(task_entry);
+
+    // After an R-Data SNACK only the response that carries its SNACK Tag ends the task
+    if (task_entry.rdata_pending && !task_entry.rdata_resending) begin
+      rdata_rewind(task_entry);
+      return;
+    end
+    if (task_entry.rdata_resending && pdu.ttt() != task_entry.rdata_tag)
+      fail($sformatf("SNACK Tag 0x%08x after an R-Data SNACK with tag 0x%08x: %s", pdu.ttt(),
+                     task_entry.rdata_tag, pdu.summary()));
     complete(conn, task_entry);
   endfunction
 

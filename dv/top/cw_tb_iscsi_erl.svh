@@ -210,6 +210,12 @@ class cw_tb_iscsi_erl extends cw_tb_iscsi_observer;
       return;
     end
 
+    // The response after an R-Data resend repeats the StatSN of the status before it
+    if (session.repeats_status(pdu) && gaps.size() == 0) begin
+      deliver(pdu);
+      return;
+    end
+
     filler = 0;
     case (pdu.opcode())
       ISCSI_DATA_IN: begin
@@ -240,6 +246,11 @@ class cw_tb_iscsi_erl extends cw_tb_iscsi_observer;
   local function void deliver(cw_tb_iscsi_pdu pdu);
     bit [31:0] rejected_itt;
     conn.deliver(pdu);
+
+    // Number the Data-In of an R-Data resend from where the session now stands
+    if (pdu.opcode() == ISCSI_DATA_IN && session.tasks.exists(pdu.itt()) &&
+        session.tasks[pdu.itt()].rdata_resending)
+      wire_data_sn[pdu.itt()] = session.tasks[pdu.itt()].next_data_sn;
     if (!retry_commands || pdu.opcode() != ISCSI_REJECT || pdu.bhs[2] != 8'h02 ||
         pdu.data.size() < ISCSI_BHS_BYTES || pdu.data[0][5:0] != ISCSI_SCSI_CMD)
       return;
@@ -428,6 +439,7 @@ class cw_tb_iscsi_erl extends cw_tb_iscsi_observer;
       cw_tb_iscsi_task entry = found[i];
       bit [31:0] resume = entry.is_read ? entry.next_data_sn : 0;
       entry.conn_name = conn.name;
+      if (resume > entry.acked_data_sn) entry.acked_data_sn = resume;
       wire_data_sn[entry.itt] = entry.next_data_sn;
       wire_r2t_sn[entry.itt] = entry.next_r2t_sn;
       requests.push_back(session.task_management(conn, 7'd8, entry.itt, 0, 1, resume));

@@ -52,6 +52,20 @@ class cw_top_ref_task;
   // moved to another connection by TASK REASSIGN
   int unsigned reassignments;
   int unsigned reassigned_r2ts;
+
+  // Data-In acknowledged by a DataACK or by the ExpDataSN of a reassignment, and the end offset
+  // of each DataSN sent
+  int unsigned acked_data_sn;
+  int unsigned data_end[int unsigned];
+
+  // R-Data SNACK: the resend starts at the acknowledged DataSN once the Data-In sent before it
+  // have ended with their status, and a SCSI Response with the SNACK Tag and that status's StatSN
+  // follows it
+  bit rdata_pending;
+  bit rdata_resending;
+  bit [31:0] rdata_tag;
+  int unsigned rdata_data_sn;
+  bit [31:0] status_stat_sn;
 endclass
 
 // Expected state of one connection
@@ -164,6 +178,10 @@ class cw_top_scoreboard extends cw_tb_iscsi_observer;
       tmf_sent(conn, pdu);
       return;
     end
+    if (pdu.opcode() == ISCSI_SNACK) begin
+      snack_sent(conn, pdu);
+      return;
+    end
     if (pdu.opcode() != ISCSI_SCSI_CMD) return;
     entry = new();
     entry.conn = connection;
@@ -247,6 +265,7 @@ class cw_top_scoreboard extends cw_tb_iscsi_observer;
         if (!entry.is_write && resume != 0 && resume != entry.next_data_sn)
           fail($sformatf("ITT 0x%08x reassigned with ExpDataSN %0d, the model stands at DataSN %0d",
                          entry.itt, resume, entry.next_data_sn));
+        if (!entry.is_write && resume > entry.acked_data_sn) entry.acked_data_sn = resume;
         entry.conn = conn.name;
         entry.params = conn.params;
         entry.reassignments++;
@@ -261,6 +280,41 @@ class cw_top_scoreboard extends cw_tb_iscsi_observer;
       end
     end
     tmf_answers[task_key(conn.params.session, pdu.itt())] = answer;
+  endfunction
+
+  // A DataACK moves the acknowledged DataSN on. An R-Data SNACK (RFC 7143, section 11.16.3) asks
+  // for every Data-In from there again, numbered from that DataSN, with the segment length of the
+  // connection, and for a SCSI Response with its SNACK Tag after them.
+  local function void snack_sent(cw_top_ref_conn conn, cw_tb_iscsi_pdu pdu);
+    bit [39:0] key = task_key(conn.params.session, pdu.itt());
+    cw_top_ref_task entry;
+    if (!tasks.exists(key)) return;
+    entry = tasks[key];
+    case (pdu.bhs[1][3:0])
+      4'd2: if (pdu.word(40) > entry.acked_data_sn) entry.acked_data_sn = pdu.word(40);
+      4'd3: begin
+        if (entry.is_write) fail({"R-Data SNACK for a WRITE: ", pdu.summary()});
+        entry.rdata_pending = 1;
+        entry.rdata_resending = 0;
+        entry.rdata_tag = pdu.word(20);
+        entry.rdata_data_sn = entry.acked_data_sn;
+        cw_tb_report::info("scoreboard", $sformatf(
+                           "ITT 0x%08x: R-Data SNACK, resend from DataSN %0d after the status",
+                           entry.itt, entry.rdata_data_sn), 1);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  local function void rdata_rewind(cw_top_ref_task entry);
+    int unsigned start = entry.rdata_data_sn;
+    if (start != 0 && !entry.data_end.exists(start - 1))
+      fail($sformatf("ITT 0x%08x: no Data-In before DataSN %0d for the R-Data resend", entry.itt,
+                     start));
+    entry.rdata_resending = 1;
+    entry.next_data_sn = start;
+    entry.next_offset = start == 0 ? 0 : entry.data_end[start-1];
+    entry.burst_bytes = entry.next_offset % entry.params.max_burst_length;
   endfunction
 
   // A task that ended with its connection, so nothing more is owed for it
@@ -359,11 +413,13 @@ class cw_top_scoreboard extends cw_tb_iscsi_observer;
     cw_top_ref_task entry = find(conn, pdu);
     int unsigned length = entry.length - entry.next_offset;
     bit last;
+    bit status;
     bit burst_end;
     bytes_t expected;
     if (entry.is_write) fail({"Data-In for a WRITE: ", pdu.summary()});
     if (length > entry.params.datain_segment_len) length = entry.params.datain_segment_len;
     last = entry.next_offset + length == entry.length;
+    status = last && !entry.rdata_resending;
     burst_end = last || entry.burst_bytes + length == entry.params.max_burst_length;
     if (pdu.ahs.size() != 0) fail({"Data-In with an AHS: ", pdu.summary()});
     if (pdu.data_sn() != entry.next_data_sn)
@@ -382,17 +438,17 @@ class cw_top_scoreboard extends cw_tb_iscsi_observer;
     if (pdu.final_bit() != burst_end)
       fail($sformatf("F bit %0d, model expects %0d: %s", pdu.final_bit(), burst_end, pdu.summary()
            ));
-    if (pdu.bhs[1][0] != last)
+    if (pdu.bhs[1][0] != status)
       fail($sformatf(
-           "S bit %0d, model expects %0d (status folded into the last Data-In): %s",
+           "S bit %0d, model expects %0d (status folded into the last Data-In, not after R-Data): %s",
            pdu.bhs[1][0],
-           last,
+           status,
            pdu.summary()
            ));
     if (pdu.bhs[1][2:1] != 2'b00) fail({"Data-In with residual flags: ", pdu.summary()});
-    if (last && pdu.bhs[3] != ScsiGood)
+    if (status && pdu.bhs[3] != ScsiGood)
       fail($sformatf("status 0x%02x in the last Data-In", pdu.bhs[3]));
-    if (last && pdu.residual() != 0) fail({"residual count in a full READ: ", pdu.summary()});
+    if (status && pdu.residual() != 0) fail({"residual count in a full READ: ", pdu.summary()});
     if (!pdu.bhs[1][6] && pdu.ttt() != ISCSI_RESERVED_TAG)
       fail({"Data-In without A bit carries a transfer tag: ", pdu.summary()});
     if (pdu.bhs[1][6] && entry.params.error_recovery_level == 0)
@@ -413,16 +469,19 @@ class cw_top_scoreboard extends cw_tb_iscsi_observer;
            entry.read_data[entry.next_offset+i]
            ));
     data_bytes_checked += length;
+    entry.data_end[entry.next_data_sn] = entry.next_offset + length;
     entry.next_data_sn++;
     entry.next_offset += length;
     entry.burst_bytes = burst_end ? 0 : entry.burst_bytes + length;
-    if (last) begin
+    if (status) begin
       if (!entry.submitted)
         fail($sformatf("READ ITT 0x%08x answered before the backend saw it", entry.itt));
       if (!entry.completed_backend)
         fail($sformatf("READ ITT 0x%08x status before its backend completion", entry.itt));
       entry.status_seen = 1;
-      close_task(entry);
+      entry.status_stat_sn = pdu.stat_sn();
+      if (entry.rdata_pending) rdata_rewind(entry);
+      else close_task(entry);
     end
   endfunction
 
@@ -537,6 +596,29 @@ class cw_top_scoreboard extends cw_tb_iscsi_observer;
   local function void response(cw_top_ref_conn conn, cw_tb_iscsi_pdu pdu);
     cw_top_ref_task entry = find(conn, pdu);
 
+    // The resend after an R-Data SNACK ends with a SCSI Response that carries the SNACK Tag and
+    // the StatSN of the status sent before it, with ExpDataSN after the last resent Data-In
+    if (entry.rdata_resending) begin
+      if (entry.next_offset != entry.length)
+        fail($sformatf("SCSI Response after R-Data with %0d of %0d bytes resent: %s",
+                       entry.next_offset, entry.length, pdu.summary()));
+      if (pdu.bhs[1] != 8'h80 || pdu.bhs[2] != 0 || pdu.bhs[3] != ScsiGood)
+        fail({"SCSI Response after R-Data not GOOD: ", pdu.summary()});
+      if (pdu.word(20) != entry.rdata_tag)
+        fail($sformatf("SNACK Tag 0x%08x, model expects 0x%08x: %s", pdu.word(20),
+                       entry.rdata_tag, pdu.summary()));
+      if (pdu.stat_sn() != entry.status_stat_sn)
+        fail($sformatf("StatSN %0d after R-Data, model expects the status's %0d: %s",
+                       pdu.stat_sn(), entry.status_stat_sn, pdu.summary()));
+      if (pdu.data_sn() != entry.next_data_sn)
+        fail($sformatf("ExpDataSN %0d after R-Data, model expects %0d", pdu.data_sn(),
+                       entry.next_data_sn));
+      if (pdu.residual() != 0 || pdu.data.size() != 0)
+        fail({"SCSI Response after R-Data with residual or data: ", pdu.summary()});
+      close_task(entry);
+      return;
+    end
+
     // A READ reassigned after its last Data-In gets its status alone, with ExpDataSN where the
     // Data-In stopped
     if (!entry.is_write && entry.reassignments > 0 && entry.next_offset == entry.length) begin
@@ -547,7 +629,9 @@ class cw_top_scoreboard extends cw_tb_iscsi_observer;
                        entry.next_data_sn));
       check_numbers(conn, pdu, 1);
       entry.status_seen = 1;
-      close_task(entry);
+      entry.status_stat_sn = pdu.stat_sn();
+      if (entry.rdata_pending) rdata_rewind(entry);
+      else close_task(entry);
       return;
     end
     if (!entry.is_write)

@@ -17,7 +17,9 @@ endtask
 // A READ or WRITE whose connection firmware drops partway, then the initiator reinstates the
 // connection and reassigns the task. With +spoil=1 a Data-In after the reassignment fails its
 // data digest and is asked for again. With +rdata=1 the initiator sends an R-Data SNACK for the
-// READ right after the reassignment, which the block answers with a Reject.
+// READ right after the reassignment, while its Data-In arrive on the new connection. The block
+// finishes those Data-In, resends the READ from the acknowledged DataSN with the new segment
+// length and ends with a SCSI Response that carries the SNACK Tag.
 task automatic scenario_drop();
   cw_top_env env;
   cw_tb_iscsi_params params;
@@ -39,7 +41,6 @@ task automatic scenario_drop();
   void'($value$plusargs("spoil=%d", spoil));
   void'($value$plusargs("rdata=%d", rdata));
   erl_start({"erl_drop_", kind}, env, params);
-  if (rdata != 0) env.board.allow_reject = 1;
   env.tcp_cfg.allow_reset = 1;
   erl_open(env, params, link, erl, watch);
   if (link.params.error_recovery_level != 2) $fatal(1, "%s: needs ERL 2", env.name);
@@ -65,33 +66,26 @@ task automatic scenario_drop();
   end
   erl_reassign(env, erl, rerl, 1);
 
-  // R-Data SNACK after the reassignment: Reject with reason 0x04, the READ goes on
+  // R-Data SNACK after the reassignment, while the Data-In arrive on the new connection
   if (rdata != 0) begin
-    int unsigned rejects_before = watch.rejects.size();
-    bit answered = 0;
-    if (kind != "read") $fatal(1, "%s: an R-Data SNACK needs a READ", env.name);
-    link.session.snack(relink.conn, 4'd3, entry.itt, 32'h0000_5a5a, 0, 0);
-    $display("%s: R-Data SNACK sent for ITT 0x%08x at DataSN %0d", env.name, entry.itt,
-             entry.next_data_sn);
-    for (int waited = 0; !answered; waited++) begin
-      for (int i = rejects_before; i < watch.rejects.size(); i++)
-      if (watch.rejects[i].data.size() >= ISCSI_BHS_BYTES &&
-          watch.rejects[i].data[0][5:0] == ISCSI_SNACK) begin
-        if (watch.rejects[i].bhs[2] != 8'h04)
-          $fatal(1, "%s: R-Data SNACK rejected with reason 0x%02x, expected 0x04", env.name,
-                 watch.rejects[i].bhs[2]);
-        if (watch.rejects[i].data[1][3:0] != 4'd3 ||
-            cw_tb_util::get32(watch.rejects[i].data, 16) != entry.itt)
-          $fatal(1, "%s: the Reject does not carry the R-Data SNACK's header", env.name);
-        answered = 1;
-      end
-      if (waited > 200000)
-        $fatal(1, "%s: no Reject for the R-Data SNACK within 200,000 cycles", env.name);
-      @(posedge clk);
-    end
-    $display("%s: R-Data SNACK rejected with reason 0x04", env.name);
+    if (kind != "read" || new_mrdsl == 0)
+      $fatal(1, "%s: an R-Data SNACK needs a READ and +new_mrdsl", env.name);
+    link.session.rdata_snack(relink.conn, entry, 32'h0000_5a5a);
+    $display("%s: R-Data SNACK sent for ITT 0x%08x at DataSN %0d, resend expected from DataSN %0d",
+             env.name, entry.itt, entry.next_data_sn, entry.rdata_data_sn);
   end
   erl_wait(env, rerl, entry, 2000000, {kind, " after reassignment"});
+  if (rdata != 0) begin
+    int unsigned expected = (entry.length - (entry.rdata_data_sn == 0 ? 0 :
+                             entry.data_end[entry.rdata_data_sn-1]) + new_mrdsl - 1) / new_mrdsl;
+    if (watch.rejects.size() != 0)
+      $fatal(1, "%s: %0d Rejects after the R-Data SNACK", env.name, watch.rejects.size());
+    if (!entry.rdata_resending || entry.rdata_resent != expected)
+      $fatal(1, "%s: %0d Data-In resent after the R-Data SNACK, expected %0d of at most %0d bytes",
+             env.name, entry.rdata_resent, expected, new_mrdsl);
+    $display("%s: %0d Data-In resent from DataSN %0d, then the SCSI Response with the SNACK Tag",
+             env.name, entry.rdata_resent, entry.rdata_data_sn);
+  end
   if (kind == "read") erl_expect_read(env, entry, "reassigned READ");
   else begin
     if (entry.status != 0) $fatal(1, "%s: WRITE status 0x%02x", env.name, entry.status);
