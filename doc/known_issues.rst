@@ -313,7 +313,8 @@ Testbench
   on its connection, so a READ asked for in mid-transfer is sent to its end and then again from the
   acknowledged DataSN. The initiator model relies on this order. Only ``erl/drop_read_rdata_snack``
   sends an R-Data SNACK, once, right after a reassignment. No run sends one for a READ whose status
-  was not GOOD, carried sense data or had a residual, or at level 1. The cover point
+  was not GOOD, carried sense data or had a residual, or at level 1, and no run sends a Data SNACK or
+  a reassignment after a resend, so the rebase point that the resend moves is untested. The cover point
   ``cover_rdata_resent`` came after the coverage figures above and is not in their count.
 - A Status SNACK for the StatSN of a READ answered after an R-Data SNACK replays the PDU that first
   carried the status, not the SCSI Response with the SNACK Tag, because that response is not copied to

@@ -133,8 +133,8 @@ module cw_task_request
             end
           end
         end else if (snack_rdata) begin
-          // R-Data SNACK at ERL 1 and 2: resend every Data-In of a READ from the last DataACK
-          // with the current segment length, then a SCSI Response with the SNACK Tag
+          // R-Data SNACK at ERL 1 and 2: resend the Data-In of a READ's completion from the last
+          // DataACK with the current segment length, then a SCSI Response with the SNACK Tag
           hdr_rsp.verdict = HDR_DISCARD;
           if (!snack_task_live || current.ending || current.params.erl == 2'd0 ||
               current.kind != KIND_READ ||
@@ -147,7 +147,7 @@ module cw_task_request
                 task_index: stage_task_q,
                 itt: current.itt,
                 data_addr: buffer_addr,
-                length: current.info.xfer_len,
+                length: current.done_length,
                 begin_sn: 32'(current.data_acked),
                 offset_given: 1'b0,
                 begin_offset: '0,
