@@ -203,6 +203,12 @@ Receive and transmit
   ``cw_ctx``.
 - With a closed peer window and data outstanding, tcptx probes with the persist timer and never drops a peer
   that has stopped answering.
+- A Status SNACK for the StatSN of a READ answered after an R-Data SNACK replays the PDU that first
+  carried the status, not the SCSI Response with the SNACK Tag, because that response is not copied to
+  the status ring. RFC 7143, section 11.16.3, asks for the latest content.
+- A Data-In replay, also one for an R-Data SNACK, reads the task's buffer and transmit entry on each
+  step, and nothing holds the task entry until the replay has ended. This was found by reading the
+  RTL and has not been probed.
 - The rescue retransmission is produced only by the unit run ``tcptx_retransmit/sack_tail``. The order of
   NextSeg rules 1, 2 and 3 is checked in ``tcptx_recovery`` through IsLost at the cursor, but no run checks
   the order of the segments that leave, and no run builds a scoreboard with overlapping blocks.
@@ -316,12 +322,6 @@ Testbench
   was not GOOD, carried sense data or had a residual, or at level 1, and no run sends a Data SNACK or
   a reassignment after a resend, so the rebase point that the resend moves is untested. The cover point
   ``cover_rdata_resent`` came after the coverage figures above and is not in their count.
-- A Status SNACK for the StatSN of a READ answered after an R-Data SNACK replays the PDU that first
-  carried the status, not the SCSI Response with the SNACK Tag, because that response is not copied to
-  the status ring. RFC 7143, section 11.16.3, asks for the latest content.
-- A Data-In replay, also one for an R-Data SNACK, reads the task's buffer and transmit entry on each
-  step, and nothing holds the task entry until the replay has ended. This was found by reading the
-  RTL and has not been probed.
 - The first version of the task unit run ``task/idle`` held more live tasks and met TASK SET FULL at 221 live
   tasks under the former 64-set ITT hash. The committed run holds fewer. The hash now has 128 sets with the
   session spread over them, and ``multi/idle_sessions`` passes with it.
@@ -347,7 +347,9 @@ Coverage
   coverage`` data of the two runs). Neither has been looked into.
 - With coverage a top-level test took about 14 minutes to build on this machine under shared load, against
   about 10 minutes without it, and four top-level builds at once exceeded the build limit of 1,200 s
-  (``BUILD_TIMEOUT``) under a load average above 40.
+  (``BUILD_TIMEOUT``) under a load average above 40. The ``erl`` test build with coverage of the R-Data
+  change also exceeded the limit of 2,400 s under a load average of 48, so the ``erl`` runs of this
+  version have been run without coverage only.
 
 Backend submission
 ~~~~~~~~~~~~~~~~~~
