@@ -32,9 +32,13 @@ the expected result and what was seen for most of them.
        and the reference model is told of a PDU only when the initiator model delivers it. The R2T window
        failure that this run showed before is gone.
    * - ``erl/random_erl2``
-     - A Data SNACK for DataSN 0 and 1 of ITT 0x15, after DataSN 0 was lost and DataSN 1 failed its data
-       digest, brings DataSN 0 again but never DataSN 1, so the task does not end within the run's
-       400,000 cycles. The run passed on the previous version. Not analysed.
+     - The scoreboard expects StatSN 2697262430 in a Data-In of ITT 0x21 that carries 2697262431. The
+       SCSI Response of ITT 0x1e before it was dropped by the initiator model's loss impairment, and
+       the reference model is told of a PDU only when the initiator model delivers it, which is the
+       fault of ``erl/random_erl1``. The run used to stop earlier, because a Data-In replay of more
+       than one PDU sent only its first PDU and skipped the rest, a pdutx fault that dates from the
+       first Data SNACK replay. It is fixed, and the Data SNACK for DataSN 0 and 1 of ITT 0x15 now
+       brings both PDUs. Why the run passed before the merge was not looked into.
    * - ``loss/t2i_mix_long``
      - tcptx resends 831324..831376 with no duplicate ACK, no partial ACK and 6 cycles after the RTO was
        restarted, which the sender check takes as a spurious retransmission. The run passed on the
@@ -125,12 +129,10 @@ Not built yet
   could go, a partial ACK at or above HighRxt and RescueRxt resends ``snd_una`` at once as in RFC 6582, and
   the NextSeg cursor runs only while less than 256 KiB is outstanding. After an RTO the sender goes back to ``snd_una`` under slow start and skips
   SACKed blocks, but does not resume NextSeg proper. The scoreboard keeps the four lowest blocks.
-- erl and task answer the Status, Data and R2T SNACK and the DataACK at levels 1 and 2. The R-Data SNACK is
-  answered by a Reject (reason 0x04). Resegmentation after an R-Data SNACK (RFC 7143, section 11.16.3),
-  with the SCSI Response that carries the SNACK Tag, is not built, so ``erl/drop_read_rdata_snack`` still
-  expects the Reject. The recovery R2T is sent after a Data-Out digest error and for a Data-Out skipped
+- erl and task answer the Status, Data, R2T and R-Data SNACK and the DataACK at levels 1 and 2. The
+  recovery R2T is sent after a Data-Out digest error and for a Data-Out skipped
   inside a sequence, but not for a skipped last Data-Out of a sequence, which no later PDU reveals. A Data
-  SNACK is answered only for READs that took the fast path.
+  SNACK or R-Data SNACK is answered only for READs that took the fast path.
 - At level 2 the tasks of a dropped connection wait for Time2Retain, and reinstatement and task reassignment
   by ``RegErlCmd`` kinds 7 and 2 are built, and ``task/erl2``, ``erl/drop_read``, ``erl/drop_write``,
   ``erl/drop_read_smaller_segment``, ``erl/drop_reuse`` and ``erl/header_digest_in_erl2`` pass. A READ
@@ -208,6 +210,12 @@ Receive and transmit
   ``cw_ctx``.
 - With a closed peer window and data outstanding, tcptx probes with the persist timer and never drops a peer
   that has stopped answering.
+- A Status SNACK for the StatSN of a READ answered after an R-Data SNACK replays the PDU that first
+  carried the status, not the SCSI Response with the SNACK Tag, because that response is not copied to
+  the status ring. RFC 7143, section 11.16.3, asks for the latest content.
+- A Data-In replay, also one for an R-Data SNACK, reads the task's buffer and transmit entry on each
+  step, and nothing holds the task entry until the replay has ended. This was found by reading the
+  RTL and has not been probed.
 - The rescue retransmission is produced only by the unit run ``tcptx_retransmit/sack_tail``. The order of
   NextSeg rules 1, 2 and 3 is checked in ``tcptx_recovery`` through IsLost at the cursor, but no run checks
   the order of the segments that leave, and no run builds a scoreboard with overlapping blocks.
@@ -311,9 +319,13 @@ Testbench
 - The reference model is told of a target PDU only when the initiator model delivers it, so a Data-In
   with status that the initiator's loss impairment drops is never counted, and the model then expects
   the StatSN of that status in the next PDU.
-- The block answers an R-Data SNACK with a Reject (reason 0x04), as the specification states, although
-  RFC 7143, section 11.16.3, has the initiator use an R-Data SNACK after reassignment to a connection with
-  another MaxRecvDataSegmentLength and the target resegment.
+- An R-Data SNACK is answered only after every Data-In and the status that the task had already queued
+  on its connection, so a READ asked for in mid-transfer is sent to its end and then again from the
+  acknowledged DataSN. The initiator model relies on this order. Only ``erl/drop_read_rdata_snack``
+  sends an R-Data SNACK, once, right after a reassignment. No run sends one for a READ whose status
+  was not GOOD, carried sense data or had a residual, or at level 1, and no run sends a Data SNACK or
+  a reassignment after a resend, so the rebase point that the resend moves is untested. The cover point
+  ``cover_rdata_resent`` came after the coverage figures above and is not in their count.
 - The first version of the task unit run ``task/idle`` held more live tasks and met TASK SET FULL at 221 live
   tasks under the former 64-set ITT hash. The committed run holds fewer. The hash now has 128 sets with the
   session spread over them, and ``multi/idle_sessions`` passes with it.
@@ -339,7 +351,9 @@ Coverage
   coverage`` data of the two runs). Neither has been looked into.
 - With coverage a top-level test took about 14 minutes to build on this machine under shared load, against
   about 10 minutes without it, and four top-level builds at once exceeded the build limit of 1,200 s
-  (``BUILD_TIMEOUT``) under a load average above 40.
+  (``BUILD_TIMEOUT``) under a load average above 40. The ``erl`` test build with coverage of the R-Data
+  change also exceeded the limit of 2,400 s under a load average of 48, so the ``erl`` runs of this
+  version have been run without coverage only.
 
 Backend submission
 ~~~~~~~~~~~~~~~~~~
