@@ -62,6 +62,10 @@ class cw_top_ref_conn;
   bit [31:0] next_stat_sn;
   int unsigned pdus;
 
+  // status PDUs seen on the wire, opcode and ITT by StatSN, for checking resent ones
+  bit [37:0] status_sent[bit [31:0]];
+  int unsigned status_resent;
+
   // window last carried on this connection
   bit window_known;
   bit [31:0] exp_cmd_sn;
@@ -271,22 +275,64 @@ class cw_top_scoreboard extends cw_tb_iscsi_observer;
   //--------------------------------------------------------------------------------------------
   // Target side
 
-  // StatSN, ExpCmdSN and MaxCmdSN of every PDU
+  // PDUs that take a StatSN of their own
+  static function bit bears_status(cw_tb_iscsi_pdu pdu);
+    case (pdu.opcode())
+      ISCSI_SCSI_RSP, ISCSI_TEXT_RSP, ISCSI_LOGOUT_RSP, ISCSI_TMF_RSP, ISCSI_REJECT: return 1;
+      ISCSI_NOP_IN: return pdu.itt() != ISCSI_RESERVED_TAG;
+      ISCSI_DATA_IN: return pdu.bhs[1][0];
+      default: return 0;
+    endcase
+  endfunction
+
+  // StatSN in wire order, before the initiator loses or holds a PDU. A new status takes the next
+  // number and every other PDU carries it. A status sent again keeps its number, which must be one
+  // sent before for the same opcode and ITT.
+  local function void check_stat_sn(cw_top_ref_conn conn, cw_tb_iscsi_pdu pdu);
+    bit [31:0] number = pdu.stat_sn();
+    bit [37:0] identity = {pdu.opcode(), pdu.itt()};
+    if (!conn.stat_sn_known) begin
+      fail({"PDU before the login StatSN was seen: ", pdu.summary()});
+      return;
+    end
+
+    // Check a resent status against the first one
+    if (bears_status(pdu) && cw_tb_util::seq_lt(number, conn.next_stat_sn)) begin
+      if (!conn.status_sent.exists(number))
+        fail($sformatf("%s: StatSN %0d sent again but never sent before: %s", conn.name, number,
+                       pdu.summary()));
+      else if (conn.status_sent[number] != identity)
+        fail($sformatf("%s: StatSN %0d sent again for opcode 0x%02x ITT 0x%08x: %s", conn.name,
+                       number, conn.status_sent[number][37:32], conn.status_sent[number][31:0],
+                       pdu.summary()));
+      conn.status_resent++;
+      return;
+    end
+    if (number != conn.next_stat_sn)
+      fail($sformatf(
+           "%s: StatSN %0d, model expects %0d in %s",
+           conn.name,
+           number,
+           conn.next_stat_sn,
+           pdu.summary()
+           ));
+    if (!bears_status(pdu)) return;
+
+    // Keep the numbers that the status ring can still send again
+    conn.status_sent[number] = identity;
+    if (conn.status_sent.exists(number - 32'd512)) conn.status_sent.delete(number - 32'd512);
+    conn.next_stat_sn = number + 32'd1;
+  endfunction
+
+  // ExpCmdSN and MaxCmdSN of every PDU, as the initiator takes it. Its StatSN was checked on
+  // the wire.
   local function void check_numbers(cw_top_ref_conn conn, cw_tb_iscsi_pdu pdu, bit advances);
     int unsigned session = conn.params.session;
     bit [31:0] exp = pdu.exp_cmd_sn();
     bit [31:0] max = pdu.max_cmd_sn();
     cw_tb_iscsi_session initiator = session_of(conn.name);
-    if (!conn.stat_sn_known) fail({"PDU before the login StatSN was seen: ", pdu.summary()});
-    if (pdu.stat_sn() != conn.next_stat_sn)
-      fail($sformatf(
-           "%s: StatSN %0d, model expects %0d in %s",
-           conn.name,
-           pdu.stat_sn(),
-           conn.next_stat_sn,
-           pdu.summary()
-           ));
-    if (advances) conn.next_stat_sn++;
+    if (advances != bears_status(pdu))
+      fail({"model disagrees on whether the PDU carries status: ", pdu.summary()});
 
     // Window: never wider than the quota, never past unsent commands. Its order on the wire is
     // checked as PDUs arrive, because a resent PDU carries a newer window than the PDUs that the
@@ -313,9 +359,14 @@ class cw_top_scoreboard extends cw_tb_iscsi_observer;
     cw_top_ref_conn conn;
     bit [31:0] exp = pdu.exp_cmd_sn();
     bit [31:0] max = pdu.max_cmd_sn();
-    if (!conns.exists(connection) || !pdu.header_digest_ok || pdu.opcode() == ISCSI_LOGIN_RSP)
-      return;
+    if (!conns.exists(connection) || !pdu.header_digest_ok) return;
     conn = conns[connection];
+    if (pdu.opcode() == ISCSI_LOGIN_RSP) begin
+      conn.stat_sn_known = 1;
+      conn.next_stat_sn  = pdu.stat_sn() + 1;
+      return;
+    end
+    check_stat_sn(conn, pdu);
     if (conn.window_known) begin
       if (cw_tb_util::seq_lt(exp, conn.exp_cmd_sn))
         fail($sformatf(
@@ -596,10 +647,7 @@ class cw_top_scoreboard extends cw_tb_iscsi_observer;
     conn.pdus++;
     pdus_checked++;
     case (pdu.opcode())
-      ISCSI_LOGIN_RSP: begin
-        conn.stat_sn_known = 1;
-        conn.next_stat_sn  = pdu.stat_sn() + 1;
-      end
+      ISCSI_LOGIN_RSP: ;
       ISCSI_DATA_IN: data_in(conn, pdu);
       ISCSI_R2T: r2t(conn, pdu);
       ISCSI_SCSI_RSP: response(conn, pdu);
