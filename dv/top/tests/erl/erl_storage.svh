@@ -63,9 +63,10 @@ task automatic erl_wait_ping(cw_top_env env, cw_tb_iscsi_task entry, longint uns
   end
 endtask
 
-// Pop every exception record of one connection without answering it, as firmware does for a
-// connection that is already down
-task automatic erl_discard_records(cw_top_env env, int unsigned conn, output int unsigned count);
+// Pop every exception record of a connection that is already down and complete its entry without
+// a response. The entry of a request stays held until firmware completes it, also after the down
+// event.
+task automatic erl_complete_records(cw_top_env env, int unsigned conn, output int unsigned count);
   bit [31:0] status;
   bit [31:0] value;
   bit [511:0] raw;
@@ -83,8 +84,9 @@ task automatic erl_discard_records(cw_top_env env, int unsigned conn, output int
       $fatal(1, "%s: %s record of connection %0d queued behind the dropped connection's requests",
              env.name, record.kind.name(), record.conn);
     env.apb.write(RegExqPop, 32'h1);
-    $display("%s: %s record of the dropped connection %0d discarded", env.name, record.kind.name(),
-             conn);
+    env.fw.complete_request(record);
+    $display("%s: %s record of the dropped connection %0d completed without a response (task %0d)",
+             env.name, record.kind.name(), conn, record.task_index);
     count++;
   end
 endtask
@@ -168,7 +170,7 @@ task automatic scenario_immediate_reserve();
   cw_tb_iscsi_task entry;
   bytes_t data;
   int unsigned requests = 6;
-  int unsigned borrowed = 2;
+  int unsigned borrowed = 1;
   int unsigned queued;
   int unsigned text_rejects;
   int unsigned answered;
@@ -181,7 +183,8 @@ task automatic scenario_immediate_reserve();
   link.session.observers.push_back(rejects);
   env.read_check(link, 64'h100, 8);
 
-  // Immediate Text requests with data while firmware leaves its queue unread
+  // Immediate Text requests with data while firmware leaves its queue unread. Only one of them
+  // can borrow an entry, because the second loan of a connection is kept for Task Management.
   env.fw.hold_exceptions = 1;
   for (int unsigned i = 0; i < requests; i++) begin
     bit [31:0] itt = link.session.allocate_itt();
@@ -217,7 +220,7 @@ task automatic scenario_immediate_reserve();
   $display("%s: %0d Text requests queued for firmware, %0d rejected with reason 0x06", env.name,
            queued, text_rejects);
   if (queued != borrowed)
-    $fatal(1, "%s: %0d immediate requests took storage, the reserve of a connection is %0d",
+    $fatal(1, "%s: %0d immediate Text requests took storage, a connection lends %0d to them",
            env.name, queued, borrowed);
   if (!rejects.rejected(second_ping.itt))
     $fatal(1, "%s: the second ping was answered while the first one's echo held the ping area",
@@ -375,7 +378,7 @@ task automatic scenario_drop_text();
   cw_tb_iscsi_task reads[$];
   bytes_t none;
   int unsigned queued;
-  int unsigned discarded;
+  int unsigned completed;
   int unsigned quota;
   bit [31:0] open;
 
@@ -397,8 +400,8 @@ task automatic scenario_drop_text();
     env.fw.queued_exceptions(queued);
   end
   erl_drop(env, link, erl);
-  erl_discard_records(env, link.index, discarded);
-  if (discarded != 2) $fatal(1, "%s: %0d records discarded, expected 2", env.name, discarded);
+  erl_complete_records(env, link.index, completed);
+  if (completed != 2) $fatal(1, "%s: %0d records completed, expected 2", env.name, completed);
   env.fw.hold_exceptions = 0;
 
   // Reinstate. A ping brings the block's window, which must span the whole quota.
