@@ -18,6 +18,7 @@ class cw_tb_mac_rx_driver extends cw_tb_frame_sink;
 
   local cw_tb_frame pending[$];
   local cw_tb_frame current;
+  local int beat;
 
   function new(virtual cw_tb_axis_if bus, longint unsigned seed);
     this.vif = bus;
@@ -37,11 +38,20 @@ class cw_tb_mac_rx_driver extends cw_tb_frame_sink;
     return pending.size();
   endfunction
 
+  // Start the next frame at once. Called from the edge that ends reset, it offers the frame in the
+  // first cycle with rst_n high, which the clocked loop reaches only one cycle later.
+  function void offer_now();
+    if (current != null || pending.size() == 0) return;
+    current = pending.pop_front();
+    beat = 0;
+    drive_beat(beat);
+  endfunction
+
   // Place one beat of the current frame on the bus
-  local function void drive_beat(int beat);
+  local function void drive_beat(int index);
     bit [63:0] data;
     bit [7:0] keep;
-    int offset = beat * 8;
+    int offset = index * 8;
     bit last = offset + 8 >= current.data.size();
     for (int lane = 0; lane < 8; lane++) begin
       if (offset + lane < current.data.size()) begin
@@ -60,7 +70,6 @@ class cw_tb_mac_rx_driver extends cw_tb_frame_sink;
   endfunction
 
   task run();
-    int beat;
     int unsigned idle_cycles = 0;
     int unsigned gap = min_gap;
     fork

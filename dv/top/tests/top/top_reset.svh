@@ -12,13 +12,15 @@ task automatic first_cycle_checks(cw_top_env env);
   env.mac_rx.put(frame);
   env.apb.lock.get();
 
-  // Setup phase driven from the edge that ends reset
+  // Setup phase and first frame beat driven from the edge that ends reset
   @(posedge rst_n);
+  env.mac_rx.offer_now();
   apb_if.psel <= 1'b1;
   apb_if.penable <= 1'b0;
   apb_if.pwrite <= 1'b0;
   apb_if.paddr <= RegId;
   @(posedge clk);
+  if (rx_if.tvalid !== 1'b1) $fatal(1, "first cycle after reset: no MAC frame offered");
   if (rx_if.tready !== 1'b0)
     $fatal(1, "first cycle after reset: s_axis_rx_tready is %b", rx_if.tready);
   if (apb_if.pready !== 1'b0) $fatal(1, "first cycle after reset: pready is %b", apb_if.pready);
