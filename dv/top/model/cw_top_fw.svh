@@ -152,6 +152,9 @@ class cw_top_fw;
   // leave the exception queue unread, so requests stay outstanding
   bit hold_exceptions;
 
+  // keepalive on every connection handed over
+  bit keepalive;
+
   // registers written at init beyond the defaults, address and value
   bit [15:0] extra_addresses[$];
   bit [31:0] extra_values[$];
@@ -594,7 +597,7 @@ class cw_top_fw;
     cfg.rcv_wscale = syn.has_wscale ? 4'(target.wscale) : 4'd0;
     cfg.ts_enabled = syn.has_timestamp;
     cfg.sack_enabled = syn.sack_permitted;
-    cfg.keepalive_enabled = 0;
+    cfg.keepalive_enabled = keepalive;
     cfg.ipv6 = syn.ipv6;
     cfg.vlan_present = syn.has_vlan;
     cfg.vlan_tci = syn.vlan_tci;

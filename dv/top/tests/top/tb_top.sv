@@ -22,6 +22,7 @@ module tb_top;
   `include "top_drain_error.svh"
   `include "top_backend_enable.svh"
   `include "top_latency_mid.svh"
+  `include "top_tcp_limits.svh"
 
   // Pick the scenario from the run line
   initial begin : main
@@ -45,6 +46,7 @@ module tb_top;
       "drain_error": scenario_drain_error();
       "backend_enable": scenario_backend_enable();
       "latency_mid": scenario_latency_mid();
+      "tcp_limits": scenario_tcp_limits();
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase
 
