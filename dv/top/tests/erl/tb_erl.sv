@@ -16,6 +16,7 @@ module tb_erl;
   `include "erl_review.svh"
   `include "erl_storage.svh"
   `include "erl_random.svh"
+  `include "erl_retain.svh"
 
   // Pick the scenario from the run line
   initial begin : main
@@ -47,6 +48,7 @@ module tb_erl;
       "reject_snack": scenario_reject_snack();
       "login_data": scenario_login_data();
       "random": scenario_random();
+      "retain": scenario_retain();
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase
 
