@@ -45,6 +45,7 @@ module tb_loss;
   `include "loss_paws.svh"
   `include "loss_lead.svh"
   `include "loss_selftest.svh"
+  `include "loss_holes.svh"
 
   // Pick the scenario from the run line
   initial begin : main
@@ -62,6 +63,7 @@ module tb_loss;
       "paws": scenario_paws();
       "lead": scenario_lead();
       "selftest": scenario_selftest();
+      "holes": scenario_holes();
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase
     repeat (2) @(posedge clk);
