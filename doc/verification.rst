@@ -116,7 +116,9 @@ recovery level and quota). It checks each PDU the initiator receives:
      - Only for WRITE (a good READ folds its status), flags, response and GOOD status, ExpDataSN equal to the
        R2Ts sent, no residual and no data, every byte solicited, and only after the backend completion.
    * - every PDU
-     - StatSN exact per connection from the login StatSN on, advanced only by status-bearing PDUs. ExpCmdSN
+     - StatSN exact per connection from the login StatSN on, advanced only by status-bearing PDUs, checked
+       in wire order before the initiator model loses or holds a PDU. A status sent again after a SNACK
+       keeps its StatSN and must match the opcode and ITT first sent with it. ExpCmdSN
        and MaxCmdSN never go back on one connection in wire order (another connection of the session may
        carry an older window, and after a SNACK the initiator takes a resent PDU, which carries the current
        window, ahead of the PDUs it held behind the gap), MaxCmdSN at least ExpCmdSN - 1, the window no wider than the quota and ExpCmdSN never past the
@@ -220,8 +222,10 @@ both sides (``+digests``, ``+initial_r2t``, ``+immediate``, ``+fbl``, ``+mbl``, 
        ``+probe`` it also prints, per sample, when the command reached each handshake on its way to the
        doorbell
 
-In the first cycle after each reset ends, the reset scenario starts a register read and offers a MAC frame. It
-fails if ``s_axis_rx_tready`` or ``pready`` is high, or an AXI request or a MAC transmit frame is valid, in that
+In the first cycle after each reset ends, the reset scenario starts a register read and offers a MAC frame. The
+frame's first beat is driven from the clock edge that ends reset, so ``s_axis_rx_tvalid`` is high in the first
+cycle with ``rst_n`` high. The scenario fails if the frame is not offered then, if ``s_axis_rx_tready`` or
+``pready`` is high, or an AXI request or a MAC transmit frame is valid, in that
 cycle, and if the read does not return the block ID once the init sweep has finished.
 
 For each corpus case the scenario reads all twelve drop counters before and after, and records the frames the
@@ -348,6 +352,14 @@ collisions of model tests 8 to 12 have no run yet either.
        set again, at least three commands are sent meanwhile, submissions follow the setting write, and
        every command ends GOOD with the backend in CmdSN order (the scoreboard). Doorbells during the hold
        can only announce entries written before it and are reported
+   * - ``retransmission_limit``, ``keepalive_limit``
+     - ``RegRetxLimit`` 2, ``RegRtoMax`` 2 ms, or keepalive on the connection with ``RegKeepaliveIdle`` and
+       ``RegKeepaliveIntvl`` 1 ms and ``RegKeepaliveProbes`` 2. After a READ, every frame of the initiator is
+       lost, in the first run once a 4 KiB READ has reached the backend, so its Data-In is never
+       acknowledged
+     - ``EVT_RETX_LIMIT`` or ``EVT_KEEPALIVE`` and no other down event, a RST at the initiator, the READ
+       delivered with the flash data, no segment sent more than three times (the first run) or exactly two
+       keepalive probes at ``snd_nxt - 1`` (the second run)
    * - ``perf_mid_segment``
      - row 10
      - one 4 KiB READ at a time, queued with an immediate ping of 1000 bytes so that the ping follows the
@@ -525,6 +537,16 @@ test reaches inside the block.
      - eight connections, two rounds of 64 KiB WRITEs at once, 9000-byte frames, digests on, the fourth
        data segment of connection 3 lost (design review row 12)
      - no frame-store drop, no segment dropped above the hole, recovery time printed
+   * - ``holes``
+     - three connections, ImmediateData Yes, InitialR2T No. A 16 KiB WRITE whose first 7200 bytes leave in
+       600-byte segments with segments 1, 3, 5, 7 and 9 lost once. Then an immediate ping with 1800 bytes
+       of data in three segments, the middle one lost three times, and the initiator's FIN sent while the
+       last segment waits above the hole. Then the same ping on the third connection with the middle
+       segment always lost, and firmware drops the connection while the block holds the last segment
+     - the WRITE in flash and ``DROP_OOO_LIMIT`` counted at least once, the ping answered and the block's
+       FIN after the repair with ``EVT_PEER_FIN`` and no down event, then exactly one down event
+       (``EVT_DROPPED``) and a RST for the dropped connection, whose ping is never answered, and a READ
+       on the first connection
    * - ``sack_mtu``, ``sack_mtu_jumbo``
      - a 512 KiB READ while a WRITE loses one data segment and its first two retransmissions, at 1500 bytes
        with timestamps and at 9000 bytes without (design review row 18)
@@ -575,7 +597,8 @@ session, and behaves as an initiator at ErrorRecoveryLevel 1 and 2 does:
 * A status-bearing PDU, an R2T or a NOP-In whose StatSN skips ahead draws a Status SNACK for the missing
   run, unless a Data SNACK already asks for that status.
 * While any run is missing, every later PDU of the connection is held, so the session, the scoreboard and
-  the DataACK SNACKs see DataSN, R2TSN and StatSN in order. A retransmission fills its run from the start.
+  the DataACK SNACKs see DataSN, R2TSN and StatSN in order. The scoreboard checks StatSN before this part,
+  in wire order, so a status that the initiator loses is still counted. A retransmission fills its run from the start.
   A PDU below the expected number that fills no run is dropped as a duplicate.
 * A Reject of reason 0x02 that carries a SCSI Command of an open task makes the initiator send the same
   Command PDU again, with the same ITT and CmdSN and the current ExpStatSN. The retry is not shown to the
@@ -739,8 +762,9 @@ named otherwise.
        immediate pings with 512 bytes of data are sent back to back on one connection. Then a READ and an
        8 KiB WRITE on that connection, then firmware answers, and each rejected request is sent again behind
        a ping without data
-     - exactly two Text requests reach firmware (the two entries a connection may borrow), every other
-       request gets a Reject with reason 0x06 that carries its header, the second ping is rejected because
+     - exactly one Text request reaches firmware (a connection lends one entry to Task Management and one
+       to any other immediate request), every other request gets a Reject with reason 0x06 that carries its
+       header, the second ping is rejected because
        the first one's echo holds the ping area, the READ and WRITE complete while firmware holds the
        requests, and every request is answered in the end (design review rows 22 and 24)
    * - ``reassign_full``
@@ -751,9 +775,9 @@ named otherwise.
        answered with response 0, every READ complete with the flash data (design review row 23)
    * - ``drop_text``
      - level 2, firmware leaves a non-immediate and an immediate Text request with data unread when it
-       drops the connection. It pops both records after the down event without answering them, as the
-       interface document asks. The initiator reinstates the connection, and a full window of 4 KiB READs
-       follows with a backend latency of 30,000 cycles
+       drops the connection. After the down event it pops both records and completes their entries
+       without a response, as the interface document asks. The initiator reinstates the connection, and
+       a full window of 4 KiB READs follows with a backend latency of 30,000 cycles
      - the NOP-In of a ping after reinstatement shows the window open to the whole quota, and the backend
        holds a whole quota of READs at once (design review row 25)
    * - ``reject_snack``
@@ -778,6 +802,14 @@ named otherwise.
    * - ``random_erl1_dataout``
      - as ``random_erl1`` with only the Data-Out changed on the wire, no frame loss and no lost PDU
      - as above, each changed Data-Out answered by a Reject with reason 0x02 and a recovery R2T
+   * - ``retain``
+     - level 2 with DefaultTime2Wait 0 and DefaultTime2Retain 1, so ``retain_seconds`` is 1. A READ that the
+       backend holds for 200,000 cycles, then firmware drops its connection and sets ``RegCyclesPerUs`` to
+       one cycle a microsecond until the task's entry is free. The initiator then reinstates the connection
+       and asks for the READ with TASK REASSIGN
+     - the task waiting after the drop, its entry freed no earlier than 2^20 us after the drop by
+       ``RegTimeNow`` and only after the backend has completed it, the TASK REASSIGN answered with response
+       1 (no task), then a window of the whole quota and a READ on the new connection
 
 The random runs change PDU bytes with the network's ``corrupt_pdu_ppm`` (``+t2i_corrupt_pdu`` and
 ``+i2t_corrupt_pdu``), which patches the TCP checksum so only the data digest can catch the change. A
