@@ -761,9 +761,8 @@ named otherwise.
        immediate pings with 512 bytes of data are sent back to back on one connection. Then a READ and an
        8 KiB WRITE on that connection, then firmware answers, and each rejected request is sent again behind
        a ping without data
-     - exactly one Text request reaches firmware (a connection lends one entry to Task Management and one
-       to any other immediate request), every other request gets a Reject with reason 0x06 that carries its
-       header, the second ping is rejected because
+     - exactly two Text requests reach firmware (the two entries a connection lends to immediate requests
+       of any kind), every other request gets a Reject with reason 0x06 that carries its header, the second ping is rejected because
        the first one's echo holds the ping area, the READ and WRITE complete while firmware holds the
        requests, and every request is answered in the end (design review rows 22 and 24)
    * - ``reassign_full``

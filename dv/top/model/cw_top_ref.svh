@@ -66,6 +66,11 @@ class cw_top_ref_conn;
   bit [37:0] status_sent[bit [31:0]];
   int unsigned status_resent;
 
+  // StatSN first carried by each Data-In and R2T at levels 1 and 2, by opcode, ITT and DataSN or
+  // R2TSN
+  bit [31:0] first_carried[bit [69:0]];
+  int unsigned pdus_resent;
+
   // window last carried on this connection
   bit window_known;
   bit [31:0] exp_cmd_sn;
@@ -287,10 +292,14 @@ class cw_top_scoreboard extends cw_tb_iscsi_observer;
 
   // StatSN in wire order, before the initiator loses or holds a PDU. A new status takes the next
   // number and every other PDU carries it. A status sent again keeps its number, which must be one
-  // sent before for the same opcode and ITT.
+  // sent before for the same opcode and ITT. A Data-In without status or an R2T sent again after a
+  // SNACK may carry the StatSN of its first transmission instead, which RFC 7143 leaves open.
   local function void check_stat_sn(cw_top_ref_conn conn, cw_tb_iscsi_pdu pdu);
     bit [31:0] number = pdu.stat_sn();
     bit [37:0] identity = {pdu.opcode(), pdu.itt()};
+    bit [69:0] sequence_key = {pdu.opcode(), pdu.itt(), pdu.data_sn()};
+    bit numbered = conn.params.error_recovery_level > 0 && !bears_status(pdu) &&
+        (pdu.opcode() == ISCSI_DATA_IN || pdu.opcode() == ISCSI_R2T);
     if (!conn.stat_sn_known) begin
       fail({"PDU before the login StatSN was seen: ", pdu.summary()});
       return;
@@ -308,6 +317,13 @@ class cw_top_scoreboard extends cw_tb_iscsi_observer;
       conn.status_resent++;
       return;
     end
+    if (numbered && conn.first_carried.exists(sequence_key) &&
+        number == conn.first_carried[sequence_key] && number != conn.next_stat_sn) begin
+      conn.pdus_resent++;
+      return;
+    end
+    if (numbered && !conn.first_carried.exists(sequence_key))
+      conn.first_carried[sequence_key] = number;
     if (number != conn.next_stat_sn)
       fail($sformatf(
            "%s: StatSN %0d, model expects %0d in %s",

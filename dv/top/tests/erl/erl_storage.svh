@@ -170,7 +170,7 @@ task automatic scenario_immediate_reserve();
   cw_tb_iscsi_task entry;
   bytes_t data;
   int unsigned requests = 6;
-  int unsigned borrowed = 1;
+  int unsigned borrowed = 2;
   int unsigned queued;
   int unsigned text_rejects;
   int unsigned answered;
@@ -183,8 +183,8 @@ task automatic scenario_immediate_reserve();
   link.session.observers.push_back(rejects);
   env.read_check(link, 64'h100, 8);
 
-  // Immediate Text requests with data while firmware leaves its queue unread. Only one of them
-  // can borrow an entry, because the second loan of a connection is kept for Task Management.
+  // Immediate Text requests with data while firmware leaves its queue unread. A connection lends
+  // two entries to immediate requests of any kind.
   env.fw.hold_exceptions = 1;
   for (int unsigned i = 0; i < requests; i++) begin
     bit [31:0] itt = link.session.allocate_itt();

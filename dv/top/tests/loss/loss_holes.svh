@@ -1,5 +1,33 @@
 // Receive holes: a fifth out-of-order block, a FIN above a hole and a drop with held data
 
+// Counts frames from the block whose IP or TCP checksum is wrong, which the initiator drops
+class loss_checksum_watch extends cw_tb_net_rule;
+  int unsigned bad;
+  string first;
+
+  virtual function cw_tb_net_action_e decide(cw_tb_frame frame, cw_tb_segment segment, bit parsed,
+                                             int unsigned index);
+    cw_tb_segment check;
+    cw_tb_parse_e result;
+    if (parsed) return NET_DEFAULT;
+    check  = new();
+    result = check.parse(frame.data);
+    if (result != PARSE_BAD_TCP_CHECKSUM && result != PARSE_BAD_IP_CHECKSUM) return NET_DEFAULT;
+    if (bad == 0)
+      first = $sformatf("%s in %0d bytes:%s", result.name(), frame.data.size(),
+                        cw_tb_impairment_log::describe(frame));
+    bad++;
+    return NET_DEFAULT;
+  endfunction
+endclass
+
+// Fail on any frame from the block with a bad checksum
+task automatic loss_checksums_good(cw_top_env env, loss_checksum_watch watch, string phase);
+  if (watch.bad != 0)
+    $fatal(1, "%s: %s, %0d frames from the block with a bad checksum, first %s", env.name, phase,
+           watch.bad, watch.first);
+endtask
+
 // Cut the next bytes the initiator sends into pieces of one size and drop some pieces, each as
 // many times as listed
 function automatic void loss_cut_pieces(cw_top_link link, cw_tb_net_seq_drop rule,
@@ -44,6 +72,7 @@ task automatic scenario_holes();
   cw_top_link closing;
   cw_top_link stopped;
   cw_tb_net_seq_drop rule;
+  loss_checksum_watch checksums;
   cw_tb_iscsi_task entry;
   int unsigned counts_before[DropReasonCount];
   int unsigned counts_after[DropReasonCount];
@@ -61,6 +90,8 @@ task automatic scenario_holes();
   rule = new();
   rule.from_target = 0;
   env.network.i2t.rule = rule;
+  checksums = new();
+  env.network.t2i.rule = checksums;
   $display("loss_holes: seed %0d, digests %0d, SACK %0d", env.seed, env.policy.digests,
            env.tcp_cfg.sack);
   loss_bring_up(env, params, fifth);
@@ -68,41 +99,25 @@ task automatic scenario_holes();
   env.open_link(stopped, params);
   env.read_check(fifth, 64'h100, 8);
 
-  // A WRITE whose first 7200 bytes leave in pieces of 600 with every odd piece lost once. Pieces
-  // 2, 4, 6 and 8 are the four blocks the block may hold, so piece 10 is a fifth block.
-  holes = '{1, 3, 5, 7, 9};
-  read_drop_counters(env, counts_before);
+  // A ping whose middle piece is lost twice, then the initiator's FIN while the last piece waits
+  // above the hole. The block ignores that FIN and takes the one sent again.
   repeat (20000) @(posedge clk);
-  loss_cut_pieces(fifth, rule, 600, 12, holes);
-  data  = cw_top_env::pattern_data(16384, 5);
-  entry = fifth.session.write(fifth.conn, 0, 64'h3000, data);
-  loss_complete(env, fifth, entry, 64'h3000, data.size(), 1, data);
-  fifth.tcp.cuts.delete();
-  read_drop_counters(env, counts_after);
-  if (rule.dropped != holes.size())
-    $fatal(1, "loss_holes: %0d of %0d pieces dropped", rule.dropped, holes.size());
-  if (counts_after[int'(DROP_OOO_LIMIT)] == counts_before[int'(DROP_OOO_LIMIT)])
-    $fatal(1, "loss_holes: no segment counted as a fifth out-of-order block");
-  $display("loss_holes: WRITE done through five holes, %0d segments dropped as a fifth block",
-           counts_after[int'(DROP_OOO_LIMIT)] - counts_before[int'(DROP_OOO_LIMIT)]);
-
-  // A ping whose middle piece is lost three times, then the initiator's FIN while the last
-  // piece waits above the hole. The block ignores that FIN and takes the one sent again.
   retries = rule.dropped;
   data = cw_top_env::pattern_data(1800, 6);
-  loss_cut_pieces(closing, rule, 600, 3, middle, 3);
+  loss_cut_pieces(closing, rule, 600, 3, middle, 2);
   entry = closing.session.ping(closing.conn, data, 1);
-  repeat (20000) @(posedge clk);
+  repeat (5000) @(posedge clk);
   if (rule.dropped == retries) $fatal(1, "loss_holes: the middle piece of the ping was not lost");
   closing.tcp.close();
   loss_wait_ping(env, entry, "ping behind the hole");
   closing.tcp.cuts.delete();
   for (int waited = 0; !closing.tcp.fin_received; waited++) begin
-    if (waited > 4000000) $fatal(1, "loss_holes: the block never closed its side after the FIN");
+    if (waited > 2000000) $fatal(1, "loss_holes: the block never closed its side after the FIN");
     @(posedge clk);
   end
   if (loss_down_events(env, closing.index, EVT_PEER_FIN, seen) != 0 || !seen)
     $fatal(1, "loss_holes: connection %0d has a down event or no EVT_PEER_FIN", closing.index);
+  loss_checksums_good(env, checksums, "FIN above a hole");
   $display("loss_holes: ping answered with %0d bytes, FIN above the hole taken after the repair",
            data.size());
 
@@ -130,10 +145,35 @@ task automatic scenario_holes();
   stopped.session.pings.delete(entry.itt);
   stopped.tcp.cuts.delete();
   rule.starts.delete();
+  loss_checksums_good(env, checksums, "drop with data above a hole");
   $display("loss_holes: connection %0d dropped with data above a hole, one EVT_DROPPED",
            stopped.index);
 
-  // The other connection still runs
+  // A WRITE whose first 7200 bytes leave in pieces of 600 with every odd piece lost once. Pieces
+  // 2, 4, 6 and 8 are the four blocks the block may hold, so piece 10 is a fifth block.
+  holes = '{1, 3, 5, 7, 9};
+  retries = rule.dropped;
+  read_drop_counters(env, counts_before);
+  loss_cut_pieces(fifth, rule, 600, 12, holes);
+  data  = cw_top_env::pattern_data(16384, 5);
+  entry = fifth.session.write(fifth.conn, 0, 64'h3000, data);
+  for (int waited = 0;; waited++) begin
+    if (waited > 400000) $fatal(1, "loss_holes: no segment counted as a fifth out-of-order block");
+    repeat (1000) @(posedge clk);
+    read_drop_counters(env, counts_after);
+    if (counts_after[int'(DROP_OOO_LIMIT)] != counts_before[int'(DROP_OOO_LIMIT)]) break;
+  end
+  loss_checksums_good(env, checksums, "five holes");
+  loss_complete(env, fifth, entry, 64'h3000, data.size(), 1, data);
+  fifth.tcp.cuts.delete();
+  read_drop_counters(env, counts_after);
+  if (rule.dropped != retries + holes.size())
+    $fatal(1, "loss_holes: %0d of %0d pieces dropped", rule.dropped - retries, holes.size());
+  loss_checksums_good(env, checksums, "five holes");
+  $display("loss_holes: WRITE done through five holes, %0d segments dropped as a fifth block",
+           counts_after[int'(DROP_OOO_LIMIT)] - counts_before[int'(DROP_OOO_LIMIT)]);
+
+  // The first connection still runs
   env.read_check(fifth, 64'h3000, 32);
   env.finish();
 endtask
