@@ -5,6 +5,7 @@
 class top_limit_watch extends cw_tb_net_rule;
   bit [15:0] port;
   bit silent;
+  bit next_known;
   bit [31:0] next_new;
   int unsigned sent[bit [31:0]];
   int unsigned probes;
@@ -16,12 +17,14 @@ class top_limit_watch extends cw_tb_net_rule;
     if (!parsed || segment.dst_port != port) return NET_DEFAULT;
     finish = segment.seq + 32'(segment.payload.size());
     if (segment.has(TCP_RST)) resets++;
-    else if (segment.has(TCP_SYN)) next_new = segment.seq + 32'd1;
-    else if (silent && segment.seq == next_new - 32'd1 && segment.payload.size() <= 1) probes++;
+    else if (silent && next_known && segment.seq == next_new - 32'd1 &&
+             segment.payload.size() <= 1)
+      probes++;
     else if (segment.payload.size() > 0) begin
       if (!sent.exists(segment.seq)) sent[segment.seq] = 0;
       sent[segment.seq]++;
-      if (cw_tb_util::seq_lt(next_new, finish)) next_new = finish;
+      if (!next_known || cw_tb_util::seq_lt(next_new, finish)) next_new = finish;
+      next_known = 1;
     end
     return NET_DEFAULT;
   endfunction
