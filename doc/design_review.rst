@@ -91,16 +91,15 @@ in the specification (section Rules settled from the design review).
      - high, target
      - No change, because releasing unverified bytes would break placement and delivery. The 80-cycle target
        applies to a Command PDU that ends its segment, and the mid-segment figure is reported separately.
-     - top-level run ``perf`` for a Command PDU that ends its segment, which fails on the missed budget (a
-       known issue), and ``perf_mid_segment``, which reports the figure for a Command PDU followed by 1056
-       bytes of a ping in its segment (median 222, worst 227 cycles over eight samples, ``make test``)
+     - top-level run ``perf`` for a Command PDU that ends its segment, which meets the budget, and
+       ``perf_mid_segment``, which reports the figure for a Command PDU followed by 1056 bytes of a ping in
+       its segment (median 222, worst 227 cycles over eight samples, ``make test``)
    * - 11
      - The completion-to-Data-In budget did not add up, and one decode step held three rounds of SRAM reads.
      - medium, target
      - The budget was redone stage by stage (103 of 120 cycles). task gives tcptx the connection, tag, length
        and data address in one message, and pdutx builds the slot in parallel.
-     - top-level run ``perf``, which measures this figure within its budget and fails on the command
-       latency of row 10
+     - top-level run ``perf``, which measures this figure within its budget
    * - 12
      - After one loss in the 8-connection WRITE case, a drain from DRAM with priority would overflow the frame
        store.
@@ -231,7 +230,7 @@ reviewed in the same way. The rows below follow from it, and the specification a
        every level.
      - error recovery run ``erl/drop_text``: a non-immediate and an immediate Text request with data wait for
        firmware when the connection drops. After reinstatement the window spans the whole quota and the
-       backend holds that many READs at once, which fails because a request entry stays held (a known issue)
+       backend holds that many READs at once
    * - 26
      - The unit and DRAM tables still described ping data and rejected headers in four control slots.
      - low

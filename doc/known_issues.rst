@@ -21,11 +21,6 @@ the expected result and what was seen for most of them.
      - An immediate ping still takes a free entry and is echoed from its task buffer, because the ping
        area is not built. The second of two pings with data is therefore answered, where the run expects
        a Reject with reason 0x06 while the first one's echo holds the ping area.
-   * - ``erl/drop_text``
-     - After a drop at ERL 2 with two Text requests held by firmware, the run pops both records without
-       completing them, so a request entry stays held and only 7 of 8 READs reach the backend at once. The
-       specification has firmware complete every request entry it was given, even after the down event,
-       and the run has not been brought to that rule.
    * - ``erl/random_erl1``
      - The scoreboard expects StatSN 1296091568 in a Data-In that carries 1296091569. The last Data-In of
        ITT 0x1d, which carried the status before it, was dropped by the initiator model's loss impairment,
@@ -35,6 +30,15 @@ the expected result and what was seen for most of them.
      - A Data SNACK for DataSN 0 and 1 of ITT 0x15, after DataSN 0 was lost and DataSN 1 failed its data
        digest, brings DataSN 0 again but never DataSN 1, so the task does not end within the run's
        400,000 cycles. The run passed on the previous version. Not analysed.
+   * - ``top/retransmission_limit``
+     - With ``RegRetxLimit`` 2 the block sends a RST and ``EVT_RETX_LIMIT`` at the second RTO expiry, after
+       one retransmission. The interface document counts the register in retransmissions of one segment,
+       so the run expects two. The tcptx unit document counts RTO expiries instead, so the two documents
+       disagree.
+   * - ``loss/holes``
+     - Every ACK of the block that carries three SACK blocks next to the timestamp option has a bad TCP
+       checksum, while its ACKs with up to two blocks are good. The initiator drops them, so the WRITE
+       through five holes cannot complete. The run fails on the first such frame.
    * - ``loss/t2i_mix_long``
      - tcptx resends 831324..831376 with no duplicate ACK, no partial ACK and 6 cycles after the RTO was
        restarted, which the sender check takes as a spurious retransmission. The run passed on the
@@ -306,9 +310,16 @@ Testbench
   open, because the initiator model asks for a DataSN once and delivers a PDU that fills a later gap ahead
   of the PDUs held behind an earlier one. The model checks the R2TSN window of the specification only when
   a regular R2T is sent, and does not check that the recovery R2Ts leave it.
-- The reference model is told of a target PDU only when the initiator model delivers it, so a Data-In
-  with status that the initiator's loss impairment drops is never counted, and the model then expects
-  the StatSN of that status in the next PDU.
+- The reference model checks StatSN in wire order. A Data-In without status or an R2T that the block sends
+  again after a SNACK carries the StatSN of its first transmission, and the model accepts that value or the
+  current one, because RFC 7143 leaves the field of a Data-In without status reserved. The initiator model
+  still learns a lost status only from the next status-bearing PDU, R2T or NOP-In, not from a Data-In.
+- The host model drops a frame with a bad IP or TCP checksum without failing the run. Only ``loss/holes``
+  checks the checksum of every frame the block sends, so another run that meets a bad checksum can recover
+  by retransmission and pass.
+- ``erl/retain`` runs the time base at one cycle a microsecond through ``RegCyclesPerUs`` while the task
+  waits, so the Time2Retain unit of 2^20 us passes in about a million cycles. The TCP timers of the
+  dropped connection are idle meanwhile, and no other connection is open.
 - The block answers an R-Data SNACK with a Reject (reason 0x04), as the specification states, although
   RFC 7143, section 11.16.3, has the initiator use an R-Data SNACK after reassignment to a connection with
   another MaxRecvDataSegmentLength and the target resegment.

@@ -357,8 +357,8 @@ collisions of model tests 8 to 12 have no run yet either.
        lost, in the first run once a 4 KiB READ has reached the backend, so its Data-In is never
        acknowledged
      - ``EVT_RETX_LIMIT`` or ``EVT_KEEPALIVE`` and no other down event, a RST at the initiator, the READ
-       delivered with the flash data, no segment sent more than three times (the first run) or exactly two
-       keepalive probes at ``snd_nxt - 1`` (the second run)
+       delivered with the flash data, and the first unacknowledged segment sent exactly three times (the
+       first run) or exactly two keepalive probes at ``snd_nxt - 1`` (the second run)
    * - ``perf_mid_segment``
      - row 10
      - one 4 KiB READ at a time, queued with an immediate ping of 1000 bytes so that the ping follows the
@@ -1470,6 +1470,19 @@ behind them. Runs are named as test/run.
      - Stimulus
      - Expected
      - Seen
+   * - ``top/retransmission_limit``
+     - ``RegRetxLimit`` 2, ``RegRtoMin`` 300 us, ``RegRtoMax`` 2 ms, every initiator frame lost after a
+       4 KiB READ reached the backend
+     - two retransmissions of the first unacknowledged segment, then a RST and ``EVT_RETX_LIMIT``
+     - one retransmission round at 300 us after the Data-In, then the RST and ``EVT_RETX_LIMIT`` at the
+       next expiry
+   * - ``loss/holes``
+     - a 16 KiB WRITE whose first 7200 bytes leave in 600-byte segments, segments 1, 3, 5, 7 and 9 lost
+       once, timestamps and SACK on
+     - ACKs with valid SACK blocks and checksums, segment 10 dropped as a fifth block, the WRITE complete
+       after the initiator resends the holes
+     - every ACK with three SACK blocks has a bad TCP checksum (those with up to two are good), so the
+       initiator never sees the ACKs of the resent holes and the WRITE stalls
    * - ``erl/drop_read_odd_burst``
      - ERL 2, a READ reassigned 32 KiB into a burst of MaxBurstLength 40 KiB
      - the F bit of the resent Data-In on the 40 KiB boundaries of the first transmission
@@ -1493,11 +1506,6 @@ behind them. Runs are named as test/run.
        because the first one's echo holds the ping area
      - the Text requests are answered as expected, but the second ping is answered too, because a ping
        still takes a free entry instead of the ping area
-   * - ``erl/drop_text``
-     - ERL 2, a drop while firmware holds a non-immediate and an immediate Text request, then a full window
-       of READs after reinstatement
-     - the whole quota of READs at the backend at once
-     - the window shows the quota of 8, but only 7 READs reach the backend within 25,000 cycles
    * - ``erl/login_data``
      - a Login Request with 8192 bytes of data
      - the login completes with the data in the login slot
