@@ -38,7 +38,9 @@ the expected result and what was seen for most of them.
    * - ``loss/holes``
      - Every ACK of the block that carries three SACK blocks next to the timestamp option has a bad TCP
        checksum, while its ACKs with up to two blocks are good. The initiator drops them, so the WRITE
-       through five holes cannot complete. The run fails on the first such frame.
+       through five holes cannot complete. This was seen in the run's first version, which stalled until
+       its time-out. The run now checks the checksum of every frame of the block after each phase, and
+       this version has not run yet.
    * - ``loss/t2i_mix_long``
      - tcptx resends 831324..831376 with no duplicate ACK, no partial ACK and 6 cycles after the RTO was
        restarted, which the sender check takes as a spurious retransmission. The run passed on the
