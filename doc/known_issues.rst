@@ -22,10 +22,11 @@ the expected result and what was seen for most of them.
        area is not built. The second of two pings with data is therefore answered, where the run expects
        a Reject with reason 0x06 while the first one's echo holds the ping area.
    * - ``erl/random_erl1``
-     - The scoreboard expects StatSN 1296091568 in a Data-In that carries 1296091569. The last Data-In of
-       ITT 0x1d, which carried the status before it, was dropped by the initiator model's loss impairment,
-       and the reference model is told of a PDU only when the initiator model delivers it. The R2T window
-       failure that this run showed before is gone.
+     - The reference model now checks StatSN in wire order, so a status that the initiator model loses is
+       still counted. With that change the run stopped on a Data-In resent after a Data SNACK (ITT 0x2,
+       DataSN 2) that carries the StatSN of its first transmission. The model now accepts that value,
+       because RFC 7143 leaves the field of a Data-In without status reserved. The run has not been run
+       since, so its next result is not known.
    * - ``erl/random_erl2``
      - A Data SNACK for DataSN 0 and 1 of ITT 0x15, after DataSN 0 was lost and DataSN 1 failed its data
        digest, brings DataSN 0 again but never DataSN 1, so the task does not end within the run's
