@@ -329,7 +329,6 @@ Testbench
 - The first version of the task unit run ``task/idle`` held more live tasks and met TASK SET FULL at 221 live
   tasks under the former 64-set ITT hash. The committed run holds fewer. The hash now has 128 sets with the
   session spread over them, and ``multi/idle_sessions`` passes with it.
-- Design review rows 6 and 15 have no top-level run.
 - rxparse, tcptx, pdutx, dma and fw have no unit testbench and are tested through the top-level tests.
 
 Coverage

@@ -273,8 +273,9 @@ Design review and protocol model scenarios
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 These runs each aim at one row of the design review or one test from the counterexamples of the protocol
-models, as far as the block is built. ERL 1 and 2 recovery, SNACK, reassembly and task reassignment are not
-built, so rows 1 and 6 and model tests 1, 2, 6 and 7 have no run here. Row 12 has a run in the loss test.
+models, as far as the block is built. Rows 1, 6 and 15 have their runs in the error recovery test
+(``erl/credit_deadlock``, ``erl/drop_read_smaller_segment`` and ``erl/drop_reuse``), and model tests 1, 2, 6
+and 7 have no run here. Row 12 has a run in the loss test.
 Model test 5 (a connection drop while the immediate data write waits for its B response) and the cycle-exact
 collisions of model tests 8 to 12 have no run yet either.
 
@@ -1510,10 +1511,10 @@ behind them. Runs are named as test/run.
      - a Login Request with 8192 bytes of data
      - the login completes with the data in the login slot
      - a Reject with reason 0x04 for the Login Request
-   * - ``erl/random_erl1``, ``erl/random_erl1_dataout``
-     - ERL 1, InitialR2T Yes, MaxBurstLength 16 KiB, MaxOutstandingR2T 2, Data-Out data corrupted on the wire
-       so that only the data digest sees it (with frame loss in ``random_erl1``)
-     - a Reject and a recovery R2T for the discarded range, and never more than two R2Ts outstanding (RFC
-       7143, section 13.17)
-     - after the recovery R2T the block sends the next R2T while the burst of an older one is not placed, so
-       three R2Ts are outstanding
+   * - ``erl/random_erl1``
+     - ERL 1, 40 random READs and WRITEs with frame loss, lost PDUs and data changed on the wire (section
+       Error recovery runs)
+     - every PDU as the reference model predicts it, StatSN checked in wire order
+     - before the wire-order check, a StatSN one above the model's after the initiator lost a Data-In with
+       status. With it, a Data-In resent after a Data SNACK carries its first StatSN, which the model now
+       accepts. Not run since
