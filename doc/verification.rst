@@ -353,6 +353,7 @@ collisions of model tests 8 to 12 have no run yet either.
        every command ends GOOD with the backend in CmdSN order (the scoreboard). Doorbells during the hold
        can only announce entries written before it and are reported
    * - ``retransmission_limit``, ``keepalive_limit``
+     - error table, retransmission and keepalive limit
      - ``RegRetxLimit`` 2, ``RegRtoMax`` 2 ms, or keepalive on the connection with ``RegKeepaliveIdle`` and
        ``RegKeepaliveIntvl`` 1 ms and ``RegKeepaliveProbes`` 2. After a READ, every frame of the initiator is
        lost, in the first run once a 4 KiB READ has reached the backend, so its Data-In is never
@@ -538,15 +539,15 @@ test reaches inside the block.
        data segment of connection 3 lost (design review row 12)
      - no frame-store drop, no segment dropped above the hole, recovery time printed
    * - ``holes``
-     - three connections, ImmediateData Yes, InitialR2T No. A 16 KiB WRITE whose first 7200 bytes leave in
-       600-byte segments with segments 1, 3, 5, 7 and 9 lost once. Then an immediate ping with 1800 bytes
-       of data in three segments, the middle one lost three times, and the initiator's FIN sent while the
-       last segment waits above the hole. Then the same ping on the third connection with the middle
-       segment always lost, and firmware drops the connection while the block holds the last segment
-     - the WRITE in flash and ``DROP_OOO_LIMIT`` counted at least once, the ping answered and the block's
-       FIN after the repair with ``EVT_PEER_FIN`` and no down event, then exactly one down event
-       (``EVT_DROPPED``) and a RST for the dropped connection, whose ping is never answered, and a READ
-       on the first connection
+     - three connections, ImmediateData Yes, InitialR2T No. An immediate ping with 1800 bytes of data in
+       three segments, the middle one lost twice, and the initiator's FIN sent while the last segment waits
+       above the hole. Then the same ping on another connection with the middle segment always lost, and
+       firmware drops that connection while the block holds the last segment. Then a 16 KiB WRITE whose
+       first 7200 bytes leave in 600-byte segments with segments 1, 3, 5, 7 and 9 lost once
+     - the ping answered and the block's FIN after the repair with ``EVT_PEER_FIN`` and no down event, then
+       exactly one down event (``EVT_DROPPED``) and a RST for the dropped connection, whose ping is never
+       answered, then ``DROP_OOO_LIMIT`` counted, the WRITE in flash and a READ on the same connection.
+       Every frame of the block must have good IP and TCP checksums
    * - ``sack_mtu``, ``sack_mtu_jumbo``
      - a 512 KiB READ while a WRITE loses one data segment and its first two retransmissions, at 1500 bytes
        with timestamps and at 9000 bytes without (design review row 18)
