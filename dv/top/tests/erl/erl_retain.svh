@@ -55,36 +55,53 @@ task automatic scenario_retain();
   for (int waited = 0; !found; waited++) begin
     if (waited > 400000) $fatal(1, "%s: no EVT_DROPPED for connection %0d", env.name, link.index);
     foreach (env.fw.events[i])
-      if (int'(env.fw.events[i].conn) == link.index && env.fw.events[i].kind == EVT_DROPPED)
-        found = 1;
+    if (int'(env.fw.events[i].conn) == link.index && env.fw.events[i].kind == EVT_DROPPED)
+      found = 1;
     @(posedge clk);
   end
   env.apb.read(RegTimeNow, after_drop);
   env.fw.find_task(link.params.session, entry.itt, task_index, record);
   if (task_index < 0 || !record.waiting)
-    $fatal(1, "%s: ITT 0x%08x is not waiting for reassignment after the drop (task %0d)", env.name,
-           entry.itt, task_index);
+    $fatal(
+        1,
+        "%s: ITT 0x%08x is not waiting for reassignment after the drop (task %0d)",
+        env.name,
+        entry.itt,
+        task_index
+    );
   $display("%s: task %0d of ITT 0x%08x waits after the drop at %0d us", env.name, task_index,
            entry.itt, after_drop);
 
   // Run the time base at one cycle a microsecond until the entry is free
   env.apb.write(RegCyclesPerUs, 32'd256);
   for (int waited = 0;; waited++) begin
-    if (waited > 400) $fatal(1, "%s: task %0d still held 3 units after the drop", env.name, task_index);
+    if (waited > 400)
+      $fatal(1, "%s: task %0d still held 3 units after the drop", env.name, task_index);
     repeat (10000) @(posedge clk);
     env.fw.ctx_read(TABLE_TASK_CMD, task_index, raw, TaskCmdWidth);
     record = task_cmd_t'(raw[TaskCmdWidth-1:0]);
     env.apb.read(RegTimeNow, now_us);
     if (record.state == TASK_FREE || record.itt != entry.itt) break;
     if (now_us - after_drop > 3 * unit_us)
-      $fatal(1, "%s: task %0d still held %0d us after the drop", env.name, task_index,
-             now_us - after_drop);
+      $fatal(
+          1,
+          "%s: task %0d still held %0d us after the drop",
+          env.name,
+          task_index,
+          now_us - after_drop
+      );
   end
   ended = now_us;
   env.apb.write(RegCyclesPerUs, 32'd100000);
   if (ended - before_drop < unit_us)
-    $fatal(1, "%s: task %0d ended %0d us after the drop, before Time2Retain (%0d us)", env.name,
-           task_index, ended - before_drop, unit_us);
+    $fatal(
+        1,
+        "%s: task %0d ended %0d us after the drop, before Time2Retain (%0d us)",
+        env.name,
+        task_index,
+        ended - before_drop,
+        unit_us
+    );
   if (log.open.size() != 0)
     $fatal(1, "%s: task %0d freed while the backend still holds its READ", env.name, task_index);
   $display("%s: task %0d freed %0d us after the drop, Time2Retain %0d us", env.name, task_index,
@@ -98,8 +115,12 @@ task automatic scenario_retain();
     $fatal(1, "%s: %0d tasks to reassign, expected 1", env.name, requests.size());
   erl_wait(env, rerl, requests[0], 400000, "TASK REASSIGN");
   if (requests[0].response != 1)
-    $fatal(1, "%s: TASK REASSIGN of the ended READ answered with response %0d, expected 1",
-           env.name, requests[0].response);
+    $fatal(
+        1,
+        "%s: TASK REASSIGN of the ended READ answered with response %0d, expected 1",
+        env.name,
+        requests[0].response
+    );
   link.session.tasks.delete(entry.itt);
 
   // The entry is back in the pool, so the window spans the whole quota

@@ -14,8 +14,14 @@ class loss_checksum_watch extends cw_tb_net_rule;
     result = check.parse(frame.data);
     if (result != PARSE_BAD_TCP_CHECKSUM && result != PARSE_BAD_IP_CHECKSUM) return NET_DEFAULT;
     if (bad == 0)
-      first = $sformatf("%s in %0d bytes:%s", result.name(), frame.data.size(),
-                        cw_tb_impairment_log::describe(frame));
+      first = $sformatf(
+          "%s in %0d bytes:%s",
+          result.name(),
+          frame.data.size(),
+          cw_tb_impairment_log::describe(
+              frame
+          )
+      );
     bad++;
     return NET_DEFAULT;
   endfunction
@@ -24,8 +30,14 @@ endclass
 // Fail on any frame from the block with a bad checksum
 task automatic loss_checksums_good(cw_top_env env, loss_checksum_watch watch, string phase);
   if (watch.bad != 0)
-    $fatal(1, "%s: %s, %0d frames from the block with a bad checksum, first %s", env.name, phase,
-           watch.bad, watch.first);
+    $fatal(
+        1,
+        "%s: %s, %0d frames from the block with a bad checksum, first %s",
+        env.name,
+        phase,
+        watch.bad,
+        watch.first
+    );
 endtask
 
 // Cut the next bytes the initiator sends into pieces of one size and drop some pieces, each as
@@ -133,14 +145,15 @@ task automatic scenario_holes();
   env.pcap_options.push_back($sformatf("--allow-reset %0d", stopped.port));
   env.fw.drop_connection(stopped.index);
   for (int waited = 0; !stopped.tcp.reset_received; waited++) begin
-    if (waited > 400000) $fatal(1, "loss_holes: no reset after the drop of connection %0d",
-                                stopped.index);
+    if (waited > 400000)
+      $fatal(1, "loss_holes: no reset after the drop of connection %0d", stopped.index);
     @(posedge clk);
   end
   repeat (20000) @(posedge clk);
   if (loss_down_events(env, stopped.index, EVT_DROPPED, seen) != 1 || !seen)
-    $fatal(1, "loss_holes: connection %0d needs exactly one down event, EVT_DROPPED",
-           stopped.index);
+    $fatal(
+        1, "loss_holes: connection %0d needs exactly one down event, EVT_DROPPED", stopped.index
+    );
   if (entry.done) $fatal(1, "loss_holes: the ping behind the hole was answered");
   stopped.session.pings.delete(entry.itt);
   stopped.tcp.cuts.delete();
@@ -151,7 +164,7 @@ task automatic scenario_holes();
 
   // A WRITE whose first 7200 bytes leave in pieces of 600 with every odd piece lost once. Pieces
   // 2, 4, 6 and 8 are the four blocks the block may hold, so piece 10 is a fifth block.
-  holes = '{1, 3, 5, 7, 9};
+  holes   = '{1, 3, 5, 7, 9};
   retries = rule.dropped;
   read_drop_counters(env, counts_before);
   loss_cut_pieces(fifth, rule, 600, 12, holes);

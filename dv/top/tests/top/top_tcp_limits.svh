@@ -17,8 +17,7 @@ class top_limit_watch extends cw_tb_net_rule;
     if (!parsed || segment.dst_port != port) return NET_DEFAULT;
     finish = segment.seq + 32'(segment.payload.size());
     if (segment.has(TCP_RST)) resets++;
-    else if (silent && next_known && segment.seq == next_new - 32'd1 &&
-             segment.payload.size() <= 1)
+    else if (silent && next_known && segment.seq == next_new - 32'd1 && segment.payload.size() <= 1)
       probes++;
     else if (segment.payload.size() > 0) begin
       if (!sent.exists(segment.seq)) sent[segment.seq] = 0;
@@ -105,10 +104,15 @@ task automatic scenario_tcp_limits();
   // Wait for the down event and the reset
   for (int waited = 0; !found || !link.tcp.reset_received; waited++) begin
     if (waited > 4000000)
-      $fatal(1, "top_tcp_limits: no %s event and reset within 4000000 cycles (%0d probes, %0d sent at most once)",
-             expected.name(), watch.probes, watch.most_sent());
+      $fatal(
+          1,
+          "top_tcp_limits: no %s event and reset within 4000000 cycles (%0d probes, %0d sent at most once)",
+          expected.name(),
+          watch.probes,
+          watch.most_sent()
+      );
     foreach (env.fw.events[i])
-      if (int'(env.fw.events[i].conn) == link.index && env.fw.events[i].kind == expected) found = 1;
+    if (int'(env.fw.events[i].conn) == link.index && env.fw.events[i].kind == expected) found = 1;
     @(posedge clk);
   end
   $display("top_tcp_limits: %s and reset %0d cycles after the silence began", expected.name(),
@@ -128,11 +132,20 @@ task automatic scenario_tcp_limits();
         env.fw.events[i].kind != EVT_CLOSED)
       $fatal(1, "top_tcp_limits: second down event %s", env.fw.events[i].kind.name());
   if (limit == "retransmission" && watch.most_sent() != retx_limit + 1)
-    $fatal(1, "top_tcp_limits: a segment was sent %0d times, expected %0d with a limit of %0d",
-           watch.most_sent(), retx_limit + 1, retx_limit);
+    $fatal(
+        1,
+        "top_tcp_limits: a segment was sent %0d times, expected %0d with a limit of %0d",
+        watch.most_sent(),
+        retx_limit + 1,
+        retx_limit
+    );
   if (limit == "keepalive" && watch.probes != probes)
-    $fatal(1, "top_tcp_limits: %0d keepalive probes before the drop, expected %0d", watch.probes,
-           probes);
+    $fatal(
+        1,
+        "top_tcp_limits: %0d keepalive probes before the drop, expected %0d",
+        watch.probes,
+        probes
+    );
   $display("top_tcp_limits: %0d transmissions of one segment at most, %0d probes, %0d resets",
            watch.most_sent(), watch.probes, watch.resets);
   env.network.i2t.drop_ppm = 0;
