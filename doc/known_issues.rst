@@ -21,12 +21,6 @@ the expected result and what was seen for most of them.
      - An immediate ping still takes a free entry and is echoed from its task buffer, because the ping
        area is not built. The second of two pings with data is therefore answered, where the run expects
        a Reject with reason 0x06 while the first one's echo holds the ping area.
-   * - ``erl/random_erl1``
-     - The reference model now checks StatSN in wire order, so a status that the initiator model loses is
-       still counted. With that change the run stopped on a Data-In resent after a Data SNACK (ITT 0x2,
-       DataSN 2) that carries the StatSN of its first transmission. The model now accepts that value,
-       because RFC 7143 leaves the field of a Data-In without status reserved. The run has not been run
-       since, so its next result is not known.
    * - ``erl/random_erl2``
      - A Data SNACK for DataSN 0 and 1 of ITT 0x15, after DataSN 0 was lost and DataSN 1 failed its data
        digest, brings DataSN 0 again but never DataSN 1, so the task does not end within the run's

@@ -1512,10 +1512,3 @@ behind them. Runs are named as test/run.
      - a Login Request with 8192 bytes of data
      - the login completes with the data in the login slot
      - a Reject with reason 0x04 for the Login Request
-   * - ``erl/random_erl1``
-     - ERL 1, 40 random READs and WRITEs with frame loss, lost PDUs and data changed on the wire (section
-       Error recovery runs)
-     - every PDU as the reference model predicts it, StatSN checked in wire order
-     - before the wire-order check, a StatSN one above the model's after the initiator lost a Data-In with
-       status. With it, a Data-In resent after a Data SNACK carries its first StatSN, which the model now
-       accepts. Not run since
