@@ -21,16 +21,6 @@ the expected result and what was seen for most of them.
      - An immediate ping still takes a free entry and is echoed from its task buffer, because the ping
        area is not built. The second of two pings with data is therefore answered, where the run expects
        a Reject with reason 0x06 while the first one's echo holds the ping area.
-   * - ``erl/drop_text``
-     - After a drop at ERL 2 with two Text requests held by firmware, the run pops both records without
-       completing them, so a request entry stays held and only 7 of 8 READs reach the backend at once. The
-       specification has firmware complete every request entry it was given, even after the down event,
-       and the run has not been brought to that rule.
-   * - ``erl/random_erl1``
-     - The scoreboard expects StatSN 1296091568 in a Data-In that carries 1296091569. The last Data-In of
-       ITT 0x1d, which carried the status before it, was dropped by the initiator model's loss impairment,
-       and the reference model is told of a PDU only when the initiator model delivers it. The R2T window
-       failure that this run showed before is gone.
    * - ``erl/random_erl2``
      - The scoreboard expects StatSN 2697262430 in a Data-In of ITT 0x21 that carries 2697262431. The
        SCSI Response of ITT 0x1e before it was dropped by the initiator model's loss impairment, and
@@ -39,6 +29,17 @@ the expected result and what was seen for most of them.
        than one PDU sent only its first PDU and skipped the rest, a pdutx fault that dates from the
        first Data SNACK replay. It is fixed, and the Data SNACK for DataSN 0 and 1 of ITT 0x15 now
        brings both PDUs. Why the run passed before the merge was not looked into.
+   * - ``top/retransmission_limit``
+     - With ``RegRetxLimit`` 2 the block sends a RST and ``EVT_RETX_LIMIT`` at the second RTO expiry, after
+       one retransmission. The interface document counts the register in retransmissions of one segment,
+       so the run expects two. The tcptx unit document counts RTO expiries instead, so the two documents
+       disagree.
+   * - ``loss/holes``
+     - Every ACK of the block that carries three SACK blocks next to the timestamp option has a bad TCP
+       checksum, while its ACKs with up to two blocks are good. The initiator drops them, so the WRITE
+       through five holes cannot complete. This was seen in the run's first version, which stalled until
+       its time-out. The run now checks the checksum of every frame of the block after each phase, and
+       this version has not run yet.
    * - ``loss/t2i_mix_long``
      - tcptx resends 831324..831376 with no duplicate ACK, no partial ACK and 6 cycles after the RTO was
        restarted, which the sender check takes as a spurious retransmission. The run passed on the
@@ -316,9 +317,16 @@ Testbench
   open, because the initiator model asks for a DataSN once and delivers a PDU that fills a later gap ahead
   of the PDUs held behind an earlier one. The model checks the R2TSN window of the specification only when
   a regular R2T is sent, and does not check that the recovery R2Ts leave it.
-- The reference model is told of a target PDU only when the initiator model delivers it, so a Data-In
-  with status that the initiator's loss impairment drops is never counted, and the model then expects
-  the StatSN of that status in the next PDU.
+- The reference model checks StatSN in wire order. A Data-In without status or an R2T that the block sends
+  again after a SNACK carries the StatSN of its first transmission, and the model accepts that value or the
+  current one, because RFC 7143 leaves the field of a Data-In without status reserved. The initiator model
+  still learns a lost status only from the next status-bearing PDU, R2T or NOP-In, not from a Data-In.
+- The host model drops a frame with a bad IP or TCP checksum without failing the run. Only ``loss/holes``
+  checks the checksum of every frame the block sends, so another run that meets a bad checksum can recover
+  by retransmission and pass.
+- ``erl/retain`` runs the time base at one cycle a microsecond through ``RegCyclesPerUs`` while the task
+  waits, so the Time2Retain unit of 2^20 us passes in about a million cycles. The TCP timers of the
+  dropped connection are idle meanwhile, and no other connection is open.
 - An R-Data SNACK is answered only after every Data-In and the status that the task had already queued
   on its connection, so a READ asked for in mid-transfer is sent to its end and then again from the
   acknowledged DataSN. The initiator model relies on this order. Only ``erl/drop_read_rdata_snack``
@@ -329,7 +337,6 @@ Testbench
 - The first version of the task unit run ``task/idle`` held more live tasks and met TASK SET FULL at 221 live
   tasks under the former 64-set ITT hash. The committed run holds fewer. The hash now has 128 sets with the
   session spread over them, and ``multi/idle_sessions`` passes with it.
-- Design review rows 6 and 15 have no top-level run.
 - rxparse, tcptx, pdutx, dma and fw have no unit testbench and are tested through the top-level tests.
 
 Coverage
