@@ -276,7 +276,7 @@ All are RW except ``RegTimeNow``. Times are in microseconds unless the name says
      - ``RegRetxLimit``
      - 7:0
      - 15
-     - retransmissions of one segment before the connection is dropped
+     - retransmissions of one segment before the connection is dropped, at most 15 (larger values act as 15)
    * - 0x074
      - ``RegDefaultQuota``
      - 15:0

@@ -681,8 +681,9 @@ Retransmission timeout
 """"""""""""""""""""""
 
 An RTO expiry with ``rto_armed`` set and data outstanding counts
-``retx_count``. At ``retx_limit`` the connection is dropped (RST, DOWN,
-EVT_RETX_LIMIT). Otherwise ``ssthresh`` becomes max((``snd_max`` -
+``retx_count``. An expiry that finds ``retx_count`` at ``retx_limit`` (or at 15, the
+counter's top) drops the connection (RST, DOWN, EVT_RETX_LIMIT), so the segment has
+been retransmitted ``retx_limit`` times. Otherwise ``ssthresh`` becomes max((``snd_max`` -
 ``snd_una``) / 2, 2 * MSS) on the first expiry and is held on later expiries of
 the same data (RFC 5681, section 3.1), ``cwnd`` becomes one MSS, fast recovery
 ends as described under Loss recovery, the backoff goes up by one, the RTT timing is cancelled,

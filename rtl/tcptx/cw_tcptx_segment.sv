@@ -214,7 +214,8 @@ module cw_tcptx_segment
     // ssthresh (RFC 5681, section 3.1). The scoreboard is kept and HighRxt goes back to
     // snd_una (RFC 6675, section 5.1).
     if (rto_fire) begin
-      if (8'(c.retx_count) + 8'd1 >= cfg.retx_limit) begin
+      // drop once the limit of retransmissions has been sent, at most 15 by the counter width
+      if (8'(c.retx_count) >= cfg.retx_limit || c.retx_count == '1) begin
         drop = 1'b1;
         w.event_kind = EVT_RETX_LIMIT;
       end else begin
