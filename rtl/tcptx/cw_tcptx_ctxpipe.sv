@@ -719,7 +719,7 @@ module cw_tcptx_ctxpipe
       c.nxt_slot_offset = c.nxt_slot_offset + pdu_len_t'(w.rxt_jump);
     end
 
-    if (w.slot_skip && w.cursor_mode && w.ctx.ext.rxt_len != '0) begin
+    if (w.cursor_skip) begin
       cursor_offset = cursor_offset - w.slot_len;
       cursor_slot   = (cursor_slot + 1'b1) & ring_mask;
     end else if (w.slot_skip && w.pos_retx) begin
@@ -782,11 +782,10 @@ module cw_tcptx_ctxpipe
     final_ctx = c;
     cursor_write = {cursor_slot, cursor_offset};
 
-    need_event = w.drop_event || w.closed_event;
+    need_event = w.event_due;
     conn_event.conn = w.op.conn;
     conn_event.kind = w.event_kind;
-    need_acked = w.slots_moved ||
-        (w.slot_skip && w.pos_retx && !(w.cursor_mode && w.ctx.ext.rxt_len != '0));
+    need_acked = w.acked_due;
     acked.conn = w.op.conn;
     acked.acked_slot = c.una_slot;
   end

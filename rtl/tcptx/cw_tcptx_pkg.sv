@@ -355,6 +355,10 @@ package cw_tcptx_pkg;
     logic                         load;
     logic                         more;
     logic                         ack_clear;
+    // output queue needs and the cursor skip, registered for the stall of the last stage
+    logic                         event_due;
+    logic                         acked_due;
+    logic                         cursor_skip;
   } work_t;
 
   // Send context fields that the ACK stages only compare against or replace whole. The first

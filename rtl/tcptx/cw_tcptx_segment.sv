@@ -479,6 +479,12 @@ module cw_tcptx_segment
     load_reserve = advance && decide_valid && w.load;
     c.ext = ext;
     w.ctx = c;
+
+    // Decide the output queue needs here, because the stall of the last stage fans out to
+    // every stage enable and must start at a flop
+    w.cursor_skip = w.slot_skip && w.cursor_mode && ext.rxt_len != '0;
+    w.event_due = w.drop_event || w.closed_event;
+    w.acked_due = w.slots_moved || (w.slot_skip && w.pos_retx && !w.cursor_skip);
     emit_next = w;
   end
 
