@@ -4,22 +4,24 @@ module cw_tcptx_ackproc
   import cw_pkg::*;
   import cw_tcptx_pkg::*;
 (
-    input  logic     clk,
-    input  logic     rst_n,
-    input  logic     advance,
+    input  logic            clk,
+    input  logic            rst_n,
+    input  logic            advance,
     // Only the TCP limits are read from the configuration
     // verilator lint_off UNUSEDSIGNAL
-    input  cw_cfg_t  cfg,
+    input  cw_cfg_t         cfg,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic     in_valid,
-    input  work_t    in_work,
-    output logic     out_valid,
-    output work_t    out_work,
-    output logic     pipe_valid,
-    output pipe_in_t pipe_in,
-    output early_t   early,
-    output logic     settled_valid,
-    output settled_t settled
+    input  logic            in_valid,
+    input  work_t           in_work,
+    output logic            out_valid,
+    output work_t           out_work,
+    output logic            pipe_valid,
+    output pipe_in_t        pipe_in,
+    output early_t          early,
+    output logic     [31:0] keepalive_idle_us,
+    output logic     [31:0] keepalive_interval_us,
+    output logic            settled_valid,
+    output settled_t        settled
 );
 
   localparam int unsigned Stages = 5;
@@ -87,6 +89,10 @@ module cw_tcptx_ackproc
     idle_us_q <= saturate_us(idle_wide_q);
     interval_us_q <= saturate_us(interval_wide_q);
   end
+
+  // Hand the keepalive times to the later stages directly instead of down the work
+  assign keepalive_idle_us = idle_us_q;
+  assign keepalive_interval_us = interval_us_q;
 
   // Compare the ACK against the send state
   always_comb begin
@@ -345,8 +351,6 @@ module cw_tcptx_ackproc
     w.rtt_update = 1'b0;
     w.rto_restart = 1'b0;
     w.closed_event = 1'b0;
-    w.keepalive_idle_us = idle_us_q;
-    w.keepalive_interval_us = interval_us_q;
 
     // The first stage has formed the early fields, so they are left alone here
     if (w.op.kind == OP_OPEN) begin

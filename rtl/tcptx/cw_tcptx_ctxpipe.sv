@@ -143,6 +143,8 @@ module cw_tcptx_ctxpipe
   logic        [                     2:0] load_credit_q;
   logic        [          CountWidth-1:0] unused_count            [2];
   early_t                                 early;
+  logic        [                    31:0] keepalive_idle_us;
+  logic        [                    31:0] keepalive_interval_us;
   held_t                                  held_in;
   held_t                                  held_head;
   logic                                   held_write;
@@ -361,12 +363,13 @@ module cw_tcptx_ctxpipe
   end
 
   // Hold them once per operation in flight, in operation order, with the early fields of the
-  // context. The stages keep order and never drop an operation, so entries are read back in
+  // context and the time the operation started. The stages keep order and never drop an operation, so entries are read back in
   // the order they were written, as the operation enters the last stage.
   assign held_write = advance && p1_valid_q;
   assign held_read  = advance && segment_valid_q[2];
   assign held_in.hdr = cfg_rsp.hdr;
   assign held_in.early = early;
+  assign held_in.now = p1_now_q;
 
   cw_sram_1r1w #(
       .Depth(HeldDepth),
@@ -411,19 +414,21 @@ module cw_tcptx_ctxpipe
   end
 
   cw_tcptx_ackproc u_ackproc (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .advance      (advance),
-      .cfg          (cfg_q),
-      .in_valid     (p1_valid_q),
-      .in_work      (p1_work),
-      .out_valid    (ack_valid),
-      .out_work     (ack_work),
-      .pipe_valid   (pipe_in_valid),
-      .pipe_in      (pipe_in),
-      .early        (early),
-      .settled_valid(settled_valid),
-      .settled      (settled_in)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .advance              (advance),
+      .cfg                  (cfg_q),
+      .in_valid             (p1_valid_q),
+      .in_work              (p1_work),
+      .out_valid            (ack_valid),
+      .out_work             (ack_work),
+      .pipe_valid           (pipe_in_valid),
+      .pipe_in              (pipe_in),
+      .early                (early),
+      .keepalive_idle_us    (keepalive_idle_us),
+      .keepalive_interval_us(keepalive_interval_us),
+      .settled_valid        (settled_valid),
+      .settled              (settled_in)
   );
 
   // Keep the context fields that the send decision leaves alone out of its stages, one entry
@@ -589,20 +594,22 @@ module cw_tcptx_ctxpipe
   );
 
   cw_tcptx_segment u_segment (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .advance     (advance),
-      .cfg         (cfg_q),
-      .staging_idle(staging_idle),
-      .desc_credit (desc_credit_q != '0),
-      .load_credit (load_credit_q != '0),
-      .desc_reserve(desc_reserve),
-      .load_reserve(load_reserve),
-      .in_valid    (ack_hold_valid_q),
-      .in_work     (hold_work),
-      .pipe        (pipe),
-      .out_valid   (last_valid),
-      .out_work    (last_work)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .advance              (advance),
+      .cfg                  (cfg_q),
+      .staging_idle         (staging_idle),
+      .desc_credit          (desc_credit_q != '0),
+      .load_credit          (load_credit_q != '0),
+      .desc_reserve         (desc_reserve),
+      .load_reserve         (load_reserve),
+      .in_valid             (ack_hold_valid_q),
+      .in_work              (hold_work),
+      .pipe                 (pipe),
+      .keepalive_idle_us    (keepalive_idle_us),
+      .keepalive_interval_us(keepalive_interval_us),
+      .out_valid            (last_valid),
+      .out_work             (last_work)
   );
 
   // Count descriptor and load slots downstream
@@ -682,7 +689,7 @@ module cw_tcptx_ctxpipe
         if (!c.rtt_active) begin
           c.rtt_active = 1'b1;
           c.rtt_seq = seg_end;
-          c.rtt_stamp = w.now;
+          c.rtt_stamp = held_head.now;
         end
       end
       c.snd_nxt = seg_end;
@@ -745,7 +752,7 @@ module cw_tcptx_ctxpipe
     if (w.op.kind == OP_OPEN && w.cfg.valid && w.cfg.keepalive_enabled) begin
       timer.kind = TIMER_KEEPALIVE;
       timer.arm = 1'b1;
-      timer.delay_us = w.keepalive_idle_us;
+      timer.delay_us = keepalive_idle_us;
     end else if (w.keepalive_rearm) begin
       timer.kind = TIMER_KEEPALIVE;
       timer.arm = 1'b1;

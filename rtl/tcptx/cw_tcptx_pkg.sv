@@ -297,8 +297,6 @@ package cw_tcptx_pkg;
     logic                         rto_restart;
     logic                         closed_event;
     logic [31:0]                  rto_raw;
-    logic [31:0]                  keepalive_idle_us;
-    logic [31:0]                  keepalive_interval_us;
     logic                         rewound;
     logic                         timed_out;
     // SACK recovery of RFC 6675: the window less one segment, and whether pipe fits under it
@@ -396,6 +394,7 @@ package cw_tcptx_pkg;
   typedef struct packed {
     hdr_cfg_t hdr;
     early_t   early;
+    time_us_t now;
   } held_t;
 
   // Send context fields that no stage after the scoreboard merge changes, apart from the last

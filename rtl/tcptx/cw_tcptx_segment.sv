@@ -19,6 +19,8 @@ module cw_tcptx_segment
     input  logic           in_valid,
     input  work_t          in_work,
     input  logic    [31:0] pipe,
+    input  logic    [31:0] keepalive_idle_us,
+    input  logic    [31:0] keepalive_interval_us,
     output logic           out_valid,
     output work_t          out_work
 );
@@ -118,7 +120,7 @@ module cw_tcptx_segment
     w.rescue_room = w.ctx.snd_max - w.rxt_seq;
     w.mss_eff = w.cfg.hdr.ts_enabled ? w.cfg.mss - 16'(TimestampOptionBytes) : w.cfg.mss;
     w.lead = cfg.tx_lead_bytes < LeadFloor ? LeadFloor : cfg.tx_lead_bytes;
-    w.idle_short = w.idle_us < w.keepalive_idle_us;
+    w.idle_short = w.idle_us < keepalive_idle_us;
     measure_next = w;
   end
 
@@ -147,7 +149,7 @@ module cw_tcptx_segment
       ext.persist_shift == '1 ? ext.persist_shift : ext.persist_shift + 1'b1,
       cfg.persist_max_us
     );
-    w.keepalive_delay = w.keepalive_idle_us - w.idle_us;
+    w.keepalive_delay = keepalive_idle_us - w.idle_us;
 
     // The rescue takes up to one MSS below snd_max, never below HighRxt and never from an
     // earlier slot
@@ -247,9 +249,9 @@ module cw_tcptx_segment
     if (keepalive_fire && !drop) begin
       w.keepalive_rearm = 1'b1;
       if (w.idle_short) begin
-        w.keepalive_delay = w.keepalive_idle_us - w.idle_us;
+        w.keepalive_delay = keepalive_idle_us - w.idle_us;
       end else begin
-        w.keepalive_delay = w.keepalive_interval_us;
+        w.keepalive_delay = keepalive_interval_us;
         if (c.snd_una == c.snd_max) begin
           if (8'(c.keepalive_count) >= cfg.keepalive_probes) begin
             drop = 1'b1;
