@@ -363,8 +363,9 @@ module cw_tcptx_ctxpipe
   end
 
   // Hold them once per operation in flight, in operation order, with the early fields of the
-  // context and the time the operation started. The stages keep order and never drop an operation, so entries are read back in
-  // the order they were written, as the operation enters the last stage.
+  // context and the time the operation started. The stages keep order and never drop an
+  // operation, so entries are read back in the order they were written, as the operation
+  // enters the last stage.
   assign held_write = advance && p1_valid_q;
   assign held_read  = advance && segment_valid_q[2];
   assign held_in.hdr = cfg_rsp.hdr;
