@@ -433,12 +433,15 @@ module cw_tcptx_ctxpipe
   );
 
   // Keep the context fields that the send decision leaves alone out of its stages, one entry
-  // per operation between the scoreboard merge and the last stage
+  // per operation between the scoreboard merge and the last stage. The store is forced into
+  // a macro, because at 8 words it is under the flop limit of the wrapper and would cost
+  // 2,792 flops.
   assign settled_write = advance && settled_valid;
 
   cw_sram_1r1w #(
       .Depth(SettledDepth),
-      .Width($bits(settled_t))
+      .Width($bits(settled_t)),
+      .Macro(1'b1)
   ) u_settled (
       .clk          (clk),
       .write_enable (settled_write),
