@@ -40,9 +40,13 @@ the expected result and what was seen for most of them.
        digest, brings DataSN 0 again but never DataSN 1, so the task does not end within the run's
        400,000 cycles. The run passed on the previous version. Not analysed.
    * - ``loss/t2i_mix_long``
-     - tcptx resends 831324..831376 with no duplicate ACK, no partial ACK and 6 cycles after the RTO was
-       restarted, which the sender check takes as a spurious retransmission. The run passed on the
-       previous version. Not analysed.
+     - tcptx resends 831324..831376 (the 52-byte segment it has just sent) after the sender check has left
+       loss recovery, and the check takes it as a spurious retransmission. A probe of the context pipeline
+       shows no RTO in it: it is the rescue retransmission of RFC 6675, section 4, chosen while snd_una was
+       below the block's RecoveryPoint and sent after the ACK that ended recovery had arrived. The block
+       entered recovery only after the ninth duplicate ACK of the episode and sent new data after the third
+       to eighth, so its RecoveryPoint is later than the check's. Why the third duplicate ACK did not start
+       recovery has not been found. The run passed on the previous version.
 
 Targets
 -------
@@ -93,7 +97,8 @@ Targets
        changed since their last synthesis, so their slack on this version is not known. The whole design
        has not been synthesized on this version's RTL. On the previous version's RTL it maps to 1,147,635
        cells and misses setup at WC by 222.9 ps on 10 endpoints, all in the tcptx context pipeline from
-       the segment stage's output to its response counters (``make synth``)
+       the segment stage's output to its response counters (``make synth``). That stall path now starts at
+       flops, and the change has not been through ``make synth``
    * - coverage
      - 90% of the line and branch points of every unit and of the whole RTL, and every cover point hit
      - lines and branches met by every unit and every library cell, 97.0% of line and 96.4% of branch
@@ -380,14 +385,16 @@ Implementation
   has not been synthesized (the RTL before it mapped in 5,998 s, ``make synth``).
 - The pdutx scheduler reads the list head one cycle before the item, so every step reaches the context stage
   one cycle later than before the list rewrite, and a release of the acknowledgement list takes 3 cycles.
-- The five ACK stages of tcptx still carry every send context field that one of them reads or writes. Only
-  nine early fields (256 bits) now wait in the held store instead, and their effect on the cell and flop
-  count of tcptx at full size has not been measured (``make synth UNIT=tcptx`` was not run on this version).
-  The send decision stages carry only what they read, and the queued operations, context
+- The five ACK stages of tcptx still carry every send context field that one of them reads or writes. Nine
+  early fields (256 bits) and the operation time wait in the held store instead, and the keepalive times
+  no longer ride down the stages. Before the last two changes and the settled store macro tcptx mapped to
+  284,417 cells and 49,287 flops (``make synth UNIT=tcptx``). The figures after them, and any figure of
+  tcptx at reduced size, have not been measured, so whether tcptx fits the 60,000 cells of a layout run
+  at reduced size is not known. The send decision stages carry only what they read, and the queued operations, context
   responses, write-backs, held fields, slot contents and settled fields are in RAMs. Each of these RAMs keeps
   one word in flops at its output, as every macro behind the RAM wrapper does. The operation, response and
   slot RAMs are eight words deep for at most four entries, because at four words the wrapper would build them
-  from flops.
+  from flops. The settled store is forced into a macro for the same reason.
 - The last stage of the tcptx context pipeline stalls while the timer command queue is full, even for an
   operation that arms no timer.
 - Hold at BC is missed by up to 22.8 ps at RAM macro inputs that are driven straight from a flop or a

@@ -327,10 +327,52 @@ and window and of the running data digests are register file macros. The five AC
 context apart from nine early fields (``snd_wl1``, ``snd_wl2``, ``rtt_seq``, ``rtt_stamp``,
 ``last_ack_sent``, ``last_window_sent``, ``ip_id``, ``mark_seq``, ``last_rx_us``, 256 bits), which the first
 stage forms after the ACK and the held store keeps until the last stage. The rest of the context is read or
-written by some ACK stage and is still carried. The effect on the full-size figures of tcptx has not been
-measured. task now forms its buffer and
+written by some ACK stage and is still carried. task now forms its buffer and
 control slot addresses in the update stage from registered bases and a registered task index, and registers
 its R2T pick a cycle before the issue.
+
+tcptx context pipeline
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth UNIT=tcptx JOBS=1`` on the RTL before the changes below, with the nine early fields already in
+the held store, took 5,594 s in the flow at a load average between 17 and 48:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cells
+     - Area (um2)
+     - Flops
+     - Setup WC (ps)
+     - Hold BC (ps)
+   * - 284,417
+     - 64,311
+     - 49,287
+     - SETUP_BEFORE
+     - HOLD_BEFORE
+
+The flop count is that of the flop cells in the netlist (``results/asap7/cw_toe/base/1_2_yosys.v``). It is
+1,664 above the figure before the early fields moved, because the held store keeps a 700-bit output word
+in flops and the settled store, at 8 words of 349 bits, was built from 2,792 flops below the flop limit of
+the RAM wrapper. By field, the netlist shows these carried through the ACK, hold and send decision stages
+although only the first and the last stage read them: the operation time (320 flops) and the two keepalive
+times (420 flops), which are static settings.
+
+This version changes the pipeline in three ways:
+
+- The event and slot release needs of the last stage and the cursor skip are decided in the last send
+  decision stage and registered, so the stall of the last stage starts at flops. Before, it was formed from
+  ``ctx.ext.rxt_len`` of the segment stage's output (``u_segment.out_work[5605]`` is bit 9 of that field)
+  and fanned out through every stage enable to the response and operation counters. That is the path that
+  failed setup by 222.9 ps in the whole design.
+- The operation time waits in the held store, and the keepalive times go from the ACK stages to the send
+  decision and the last stage directly.
+- The settled store is forced into a macro.
+
+From the field map of the netlist above, these changes should remove about 3,500 flops (740 carried bits, 2,792
+settled store flops, less the 32 bits that the held store word grows by). ``make synth UNIT=tcptx`` has not
+been run on this version, so neither the flop count nor the slack of the stall path is measured, and no
+reduced-size figure of tcptx exists (``make synth-units SIZE=reduced UNITS=tcptx`` was not run).
 
 Reduced sizes
 ~~~~~~~~~~~~~
