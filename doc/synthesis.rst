@@ -348,8 +348,8 @@ the held store, took 5,594 s in the flow at a load average between 17 and 48:
    * - 284,417
      - 64,311
      - 49,287
-     - SETUP_BEFORE
-     - HOLD_BEFORE
+     - -298.5 (8 failing)
+     - -22.8 (3,496 failing)
 
 The flop count is that of the flop cells in the netlist (``results/asap7/cw_toe/base/1_2_yosys.v``). It is
 1,664 above the figure before the early fields moved, because the held store keeps a 700-bit output word
@@ -364,7 +364,9 @@ This version changes the pipeline in three ways:
   decision stage and registered, so the stall of the last stage starts at flops. Before, it was formed from
   ``ctx.ext.rxt_len`` of the segment stage's output (``u_segment.out_work[5605]`` is bit 9 of that field)
   and fanned out through every stage enable to the response and operation counters. That is the path that
-  failed setup by 222.9 ps in the whole design.
+  failed setup by 222.9 ps in the whole design. The unit run above fails on it too, by 298.5 ps from
+  ``u_segment.out_work[5603]`` to ``op_count_q[2]`` (21 cells), although the unit run of the version before
+  the early fields met it with +209.1 ps.
 - The operation time waits in the held store, and the keepalive times go from the ACK stages to the send
   decision and the last stage directly.
 - The settled store is forced into a macro.
@@ -615,5 +617,7 @@ Misses
   ``rxparse`` (1.9 ps, 478 pins). The worst pins are driven from a flop or an input port through at most one
   cell. In tcptx the worst are the data inputs of the context response RAMs, which the response ports drive
   directly. Hold repair after placement is expected to fix them.
+- ``tcptx`` failed setup at WC by 298.5 ps (``make synth UNIT=tcptx``) before its stall was registered, on
+  the path described under `tcptx context pipeline`_. The registered stall has not been synthesized.
 - The whole design of this version has not been synthesized.
 - The reset net is excluded from the data path figures until placement has buffered it.
