@@ -352,9 +352,9 @@ the held store, took 5,594 s in the flow at a load average between 17 and 48:
      - -22.8 (3,496 failing)
 
 The flop count is that of the flop cells in the netlist (``results/asap7/cw_toe/base/1_2_yosys.v``). It is
-1,664 above the figure before the early fields moved, because the held store keeps a 700-bit output word
-in flops and the settled store, at 8 words of 349 bits, was built from 2,792 flops below the flop limit of
-the RAM wrapper. By field, the netlist shows these carried through the ACK, hold and send decision stages
+1,664 above the figure of the first table, which was measured on older RTL, and the difference has not
+been broken down. In this netlist the held store keeps a 700-bit output word in flops, and the settled
+store, at 8 words of 349 bits, is below the flop limit of the RAM wrapper and takes 2,792 flops. By field, the netlist shows these carried through the ACK, hold and send decision stages
 although only the first and the last stage read them: the operation time (320 flops) and the two keepalive
 times (420 flops), which are static settings.
 
