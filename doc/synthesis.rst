@@ -327,10 +327,54 @@ and window and of the running data digests are register file macros. The five AC
 context apart from nine early fields (``snd_wl1``, ``snd_wl2``, ``rtt_seq``, ``rtt_stamp``,
 ``last_ack_sent``, ``last_window_sent``, ``ip_id``, ``mark_seq``, ``last_rx_us``, 256 bits), which the first
 stage forms after the ACK and the held store keeps until the last stage. The rest of the context is read or
-written by some ACK stage and is still carried. The effect on the full-size figures of tcptx has not been
-measured. task now forms its buffer and
+written by some ACK stage and is still carried. task now forms its buffer and
 control slot addresses in the update stage from registered bases and a registered task index, and registers
 its R2T pick a cycle before the issue.
+
+tcptx context pipeline
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth UNIT=tcptx JOBS=1`` on the RTL before the changes below, with the nine early fields already in
+the held store, took 5,594 s in the flow at a load average between 17 and 48:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cells
+     - Area (um2)
+     - Flops
+     - Setup WC (ps)
+     - Hold BC (ps)
+   * - 284,417
+     - 64,311
+     - 49,287
+     - -298.5 (8 failing)
+     - -22.8 (3,496 failing)
+
+The flop count is that of the flop cells in the netlist (``results/asap7/cw_toe/base/1_2_yosys.v``). It is
+1,664 above the figure of the first table, which was measured on older RTL, and the difference has not
+been broken down. In this netlist the held store keeps a 700-bit output word in flops, and the settled
+store, at 8 words of 349 bits, is below the flop limit of the RAM wrapper and takes 2,792 flops. By field, the netlist shows these carried through the ACK, hold and send decision stages
+although only the first and the last stage read them: the operation time (320 flops) and the two keepalive
+times (420 flops), which are static settings.
+
+This version changes the pipeline in three ways:
+
+- The event and slot release needs of the last stage and the cursor skip are decided in the last send
+  decision stage and registered, so the stall of the last stage starts at flops. Before, it was formed from
+  ``ctx.ext.rxt_len`` of the segment stage's output (``u_segment.out_work[5605]`` is bit 9 of that field)
+  and fanned out through every stage enable to the response and operation counters. That is the path that
+  failed setup by 222.9 ps in the whole design. The unit run above fails on it too, by 298.5 ps from
+  ``u_segment.out_work[5603]`` to ``op_count_q[2]`` (21 cells), although the unit run of the version before
+  the early fields met it with +209.1 ps.
+- The operation time waits in the held store, and the keepalive times go from the ACK stages to the send
+  decision and the last stage directly.
+- The settled store is forced into a macro.
+
+From the field map of the netlist above, these changes should remove about 3,500 flops (740 carried bits, 2,792
+settled store flops, less the 32 bits that the held store word grows by). ``make synth UNIT=tcptx`` has not
+been run on this version, so neither the flop count nor the slack of the stall path is measured, and no
+reduced-size figure of tcptx exists (``make synth-units SIZE=reduced UNITS=tcptx`` was not run).
 
 Reduced sizes
 ~~~~~~~~~~~~~
@@ -573,5 +617,7 @@ Misses
   ``rxparse`` (1.9 ps, 478 pins). The worst pins are driven from a flop or an input port through at most one
   cell. In tcptx the worst are the data inputs of the context response RAMs, which the response ports drive
   directly. Hold repair after placement is expected to fix them.
+- ``tcptx`` failed setup at WC by 298.5 ps (``make synth UNIT=tcptx``) before its stall was registered, on
+  the path described under `tcptx context pipeline`_. The registered stall has not been synthesized.
 - The whole design of this version has not been synthesized.
 - The reset net is excluded from the data path figures until placement has buffered it.
