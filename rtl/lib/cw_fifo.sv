@@ -2,7 +2,9 @@
 
 module cw_fifo #(
     parameter int Width = 32,
-    parameter int Depth = 4
+    parameter int Depth = 4,
+    // Keep the words in a RAM macro although they are below the flop limit
+    parameter bit Macro = 1'b0
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
@@ -18,7 +20,7 @@ module cw_fifo #(
   localparam int FlopBitsMax = 4096;
   localparam int PointerWidth = Depth > 1 ? $clog2(Depth) : 1;
   localparam int CountWidth = $clog2(Depth + 1);
-  localparam bit UseRam = Width * Depth > FlopBitsMax;
+  localparam bit UseRam = Width * Depth > FlopBitsMax || Macro;
   localparam int LastIndex = Depth - 1;
   localparam logic [PointerWidth-1:0] LastPointer = LastIndex[PointerWidth-1:0];
 
@@ -104,9 +106,13 @@ module cw_fifo #(
     // Prefetch while the output stage has room for the returning word
     assign ram_read = rst_n && ram_count_q != '0 && output_kept != OutputFull;
 
+    // The output stage takes each read word in the cycle after its read, so the
+    // RAM need not hold it
     cw_sram_1r1w #(
         .Depth(Depth),
-        .Width(Width)
+        .Width(Width),
+        .Macro(Macro),
+        .Hold(1'b0)
     ) u_ram (
         .clk          (clk),
         .write_enable (ram_write),

@@ -2,7 +2,9 @@
 
 module cw_sram_1p #(
     parameter int Depth = 64,
-    parameter int Width = 256
+    parameter int Width = 256,
+    // Build a table below the flop limit from a macro too
+    parameter bit Macro = 1'b0
 ) (
     input  logic                     clk,
     input  logic                     enable,
@@ -84,7 +86,7 @@ module cw_sram_1p #(
   localparam bit Synthesis = 1'b0;
 `endif
 
-  localparam bit UseMacros = Synthesis && Depth * Width > FlopBitsMax;
+  localparam bit UseMacros = Synthesis && (Depth * Width > FlopBitsMax || Macro);
 
   if (UseMacros) begin : g_macros
     localparam int Shape = cheapest_shape();

@@ -4,7 +4,10 @@ module cw_sram_1r1w #(
     parameter int Depth = 64,
     parameter int Width = 64,
     // Build a table below the flop limit from a macro too
-    parameter bit Macro = 1'b0
+    parameter bit Macro = 1'b0,
+    // Hold the read data after the cycle that follows the read. A reader that
+    // takes the data only in that cycle can clear it to save Width flops.
+    parameter bit Hold = 1'b1
 ) (
     input  logic                     clk,
     input  logic                     write_enable,
@@ -79,14 +82,12 @@ module cw_sram_1r1w #(
     logic [MacroAddressWidth-1:0] macro_read_address;
     logic [         RowWidth-1:0] write_row;
     logic [         RowWidth-1:0] read_row;
-    logic                         read_pending_q;
     logic [      PaddedWidth-1:0] write_padded;
     // Padding bits of the last column carry no data
     // verilator lint_off UNUSEDSIGNAL
     logic [      PaddedWidth-1:0] row_data            [Rows];
     // verilator lint_on UNUSEDSIGNAL
     logic [            Width-1:0] macro_data;
-    logic [            Width-1:0] hold_q;
 
     // Split the addresses into row and macro word
     if (Rows > 1) begin : g_rows
@@ -132,15 +133,22 @@ module cw_sram_1r1w #(
     end
 
     // Track the last read so its data can be held
-    always_ff @(posedge clk) begin
-      read_pending_q <= read_enable;
-      if (read_pending_q) begin
-        hold_q <= macro_data;
-      end
-    end
+    if (Hold) begin : g_hold
+      logic             read_pending_q;
+      logic [Width-1:0] hold_q;
 
-    // Macro outputs are not relied on after an idle cycle
-    assign read_data = read_pending_q ? macro_data : hold_q;
+      always_ff @(posedge clk) begin
+        read_pending_q <= read_enable;
+        if (read_pending_q) begin
+          hold_q <= macro_data;
+        end
+      end
+
+      // Macro outputs are not relied on after an idle cycle
+      assign read_data = read_pending_q ? macro_data : hold_q;
+    end else begin : g_no_hold
+      assign read_data = macro_data;
+    end
   end else begin : g_flops
     logic [Width-1:0] memory[Depth];
 
