@@ -28,22 +28,7 @@ module cw_rxparse_options
   localparam logic [7:0] KindTimestamp = 8'd8;
   localparam logic [7:0] TimestampLength = 8'd10;
 
-  // Input stage
-  logic                                in_stage_valid_q;
-  option_pos_t                         in_stage_len_q;
-  option_window_t                      in_stage_window_q;
-
-  // Skip stage
-  logic                                skip_valid_q;
-  option_pos_t                         skip_len_q;
-  option_window_t                      skip_window_q;
-  option_pos_t    [  Positions:0]      skip_q;
-  option_pos_t    [Positions-1:0]      next_q;
-  logic           [Positions-1:0]      eol_q;
-  logic           [Positions-1:0]      bad_q;
-  logic           [Positions-1:0]      timestamp_q;
-  logic           [Positions-1:0]      sack_q;
-  logic           [Positions-1:0][2:0] sack_count_q;
+  // Classification of every position, straight from the record
   option_pos_t    [  Positions:0]      skip_d;
   option_pos_t    [Positions-1:0]      next_d;
   logic           [Positions-1:0]      eol_d;
@@ -52,23 +37,23 @@ module cw_rxparse_options
   logic           [Positions-1:0]      sack_d;
   logic           [Positions-1:0][2:0] sack_count_d;
 
-  // Walk stage
+  // Walk stage, which holds the classification until the walk ends
   logic                                walk_valid_q;
   option_pos_t                         walk_len_q;
   option_window_t                      walk_window_q;
   option_pos_t                         walk_cur_q;
-  option_pos_t    [Positions-1:0]      succ_q;
-  logic           [Positions-1:0]      eol_walk_q;
-  logic           [Positions-1:0]      bad_walk_q;
-  logic           [Positions-1:0]      timestamp_walk_q;
-  logic           [Positions-1:0]      sack_walk_q;
-  logic           [Positions-1:0][2:0] sack_count_walk_q;
+  option_pos_t    [  Positions:0]      skip_q;
+  option_pos_t    [Positions-1:0]      next_q;
+  logic           [Positions-1:0]      eol_q;
+  logic           [Positions-1:0]      bad_q;
+  logic           [Positions-1:0]      timestamp_q;
+  logic           [Positions-1:0]      sack_q;
+  logic           [Positions-1:0][2:0] sack_count_q;
   logic                                found_ts_q;
   option_pos_t                         ts_pos_q;
   logic                                found_sack_q;
   option_pos_t                         sack_pos_q;
   logic           [          2:0]      sack_n_q;
-  option_pos_t    [Positions-1:0]      succ_d;
 
   // Output stage
   logic                                out_valid_q;
@@ -88,9 +73,7 @@ module cw_rxparse_options
   logic                                out_free;
   logic                                walk_advance;
   logic                                walk_free;
-  logic                                skip_advance;
-  logic                                skip_free;
-  logic                                in_advance;
+  logic                                in_take;
 
   function automatic logic [7:0] window_byte(option_window_t window, int unsigned index);
     if (index >= Positions) begin
@@ -112,29 +95,15 @@ module cw_rxparse_options
   assign out_free     = !out_valid_q || out_ready;
   assign walk_advance = walk_valid_q && walk_done && out_free;
   assign walk_free    = !walk_valid_q || walk_advance;
-  assign skip_advance = skip_valid_q && walk_free;
-  assign skip_free    = !skip_valid_q || skip_advance;
-  assign in_advance   = in_stage_valid_q && skip_free;
-  assign in_ready     = rst_n && (!in_stage_valid_q || in_advance);
+  assign in_ready     = rst_n && walk_free;
+  assign in_take      = in_valid && in_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      in_stage_valid_q <= 1'b0;
-      skip_valid_q     <= 1'b0;
-      walk_valid_q     <= 1'b0;
-      out_valid_q      <= 1'b0;
+      walk_valid_q <= 1'b0;
+      out_valid_q  <= 1'b0;
     end else begin
-      if (in_valid && in_ready) begin
-        in_stage_valid_q <= 1'b1;
-      end else if (in_advance) begin
-        in_stage_valid_q <= 1'b0;
-      end
-      if (in_advance) begin
-        skip_valid_q <= 1'b1;
-      end else if (skip_advance) begin
-        skip_valid_q <= 1'b0;
-      end
-      if (skip_advance) begin
+      if (in_take) begin
         walk_valid_q <= 1'b1;
       end else if (walk_advance) begin
         walk_valid_q <= 1'b0;
@@ -147,14 +116,7 @@ module cw_rxparse_options
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (in_valid && in_ready) begin
-      in_stage_len_q    <= in_len;
-      in_stage_window_q <= in_window;
-    end
-  end
-
-  // Classify every option position
+  // Classify every option position straight from the record
   always_comb begin
     logic [Groups*8-1:0] stop;
     logic [Groups-1:0] group_any;
@@ -168,8 +130,8 @@ module cw_rxparse_options
     // Mark the positions that are not NOP
     stop = '1;
     for (int unsigned index = 0; index < Positions; index++) begin
-      stop[index] = !(option_pos_t'(index) < in_stage_len_q &&
-                      window_byte(in_stage_window_q, index) == KindNop);
+      stop[index] = !(option_pos_t'(index) < in_len &&
+                      window_byte(in_window, index) == KindNop);
     end
 
     // Find the first non-NOP at or after each position, eight at a time
@@ -195,13 +157,13 @@ module cw_rxparse_options
 
     // Check each option's length against the option space
     for (int unsigned index = 0; index < Positions; index++) begin
-      kind = window_byte(in_stage_window_q, index);
-      length = window_byte(in_stage_window_q, index + 1);
+      kind = window_byte(in_window, index);
+      length = window_byte(in_window, index + 1);
       option_end = 9'(index) + 9'(length);
-      last_position = option_pos_t'(index + 1) >= in_stage_len_q;
+      last_position = option_pos_t'(index + 1) >= in_len;
       eol_d[index] = kind == KindEol;
       bad_d[index] = kind != KindEol && kind != KindNop &&
-          (last_position || length < 8'd2 || option_end > 9'(in_stage_len_q));
+          (last_position || length < 8'd2 || option_end > 9'(in_len));
       next_d[index] = (option_end > 9'(EndPos)) ? EndPos : option_pos_t'(option_end);
       timestamp_d[index] = kind == KindTimestamp && length == TimestampLength;
       sack_d[index] = kind == KindSack && (length == 8'd10 || length == 8'd18 ||
@@ -210,26 +172,14 @@ module cw_rxparse_options
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (in_advance) begin
-      skip_len_q    <= in_stage_len_q;
-      skip_window_q <= in_stage_window_q;
-      skip_q        <= skip_d;
-      next_q        <= next_d;
-      eol_q         <= eol_d;
-      bad_q         <= bad_d;
-      timestamp_q   <= timestamp_d;
-      sack_q        <= sack_d;
-      sack_count_q  <= sack_count_d;
-    end
-  end
-
-  // Point each option at the next one, past any NOPs
-  always_comb begin
-    for (int unsigned index = 0; index < Positions; index++) begin
-      succ_d[index] = skip_q[next_q[index]];
-    end
-  end
+  // Step from an option to the next one past any NOPs. Only the two options
+  // visited in a cycle are looked up, because a successor table for every
+  // position costs a 41-way multiplexer per position.
+  function automatic option_pos_t successor(option_pos_t [Positions:0] skip,
+                                            option_pos_t [Positions-1:0] next,
+                                            option_pos_t position);
+    return skip[next[position]];
+  endfunction
 
   // Visit two options a cycle
   always_comb begin
@@ -239,52 +189,53 @@ module cw_rxparse_options
     logic second_end;
 
     first = walk_cur_q;
-    first_end = first >= walk_len_q || eol_walk_q[first] || bad_walk_q[first];
-    second = first_end ? first : succ_q[first];
-    second_end = second >= walk_len_q || eol_walk_q[second] || bad_walk_q[second];
+    first_end = first >= walk_len_q || eol_q[first] || bad_q[first];
+    second = first_end ? first : successor(skip_q, next_q, first);
+    second_end = second >= walk_len_q || eol_q[second] || bad_q[second];
 
     walk_done = first_end || second_end;
-    walk_bad = (first < walk_len_q && bad_walk_q[first]) ||
-        (!first_end && second < walk_len_q && bad_walk_q[second]);
-    walk_next = second_end ? second : succ_q[second];
+    walk_bad = (first < walk_len_q && bad_q[first]) ||
+        (!first_end && second < walk_len_q && bad_q[second]);
+    walk_next = second_end ? second : successor(skip_q, next_q, second);
 
     visit_ts = 1'b0;
     visit_ts_pos = first;
     visit_sack = 1'b0;
     visit_sack_pos = first;
-    visit_sack_n = sack_count_walk_q[first];
-    if (!first_end && timestamp_walk_q[first]) begin
+    visit_sack_n = sack_count_q[first];
+    if (!first_end && timestamp_q[first]) begin
       visit_ts = 1'b1;
-    end else if (!first_end && !second_end && timestamp_walk_q[second]) begin
+    end else if (!first_end && !second_end && timestamp_q[second]) begin
       visit_ts = 1'b1;
       visit_ts_pos = second;
     end
-    if (!first_end && sack_walk_q[first]) begin
+    if (!first_end && sack_q[first]) begin
       visit_sack = 1'b1;
-    end else if (!first_end && !second_end && sack_walk_q[second]) begin
+    end else if (!first_end && !second_end && sack_q[second]) begin
       visit_sack = 1'b1;
       visit_sack_pos = second;
-      visit_sack_n = sack_count_walk_q[second];
+      visit_sack_n = sack_count_q[second];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (skip_advance) begin
-      walk_len_q        <= skip_len_q;
-      walk_window_q     <= skip_window_q;
-      walk_cur_q        <= skip_q[0];
-      succ_q            <= succ_d;
-      eol_walk_q        <= eol_q;
-      bad_walk_q        <= bad_q;
-      timestamp_walk_q  <= timestamp_q;
-      sack_walk_q       <= sack_q;
-      sack_count_walk_q <= sack_count_q;
-      found_ts_q        <= 1'b0;
-      found_sack_q      <= 1'b0;
+    if (in_take) begin
+      walk_len_q    <= in_len;
+      walk_window_q <= in_window;
+      walk_cur_q    <= skip_d[0];
+      skip_q        <= skip_d;
+      next_q        <= next_d;
+      eol_q         <= eol_d;
+      bad_q         <= bad_d;
+      timestamp_q   <= timestamp_d;
+      sack_q        <= sack_d;
+      sack_count_q  <= sack_count_d;
+      found_ts_q    <= 1'b0;
+      found_sack_q  <= 1'b0;
     end else if (walk_valid_q && !walk_done) begin
       walk_cur_q <= walk_next;
     end
-    if (walk_valid_q && !skip_advance) begin
+    if (walk_valid_q && !in_take) begin
       if (visit_ts && !found_ts_q) begin
         found_ts_q <= 1'b1;
         ts_pos_q   <= visit_ts_pos;
@@ -353,6 +304,6 @@ module cw_rxparse_options
   assign out_valid = out_valid_q;
   assign out_result = out_result_q;
 
-  assign busy = in_stage_valid_q || skip_valid_q || walk_valid_q || out_valid_q;
+  assign busy = walk_valid_q || out_valid_q;
 
 endmodule

@@ -44,11 +44,10 @@ module cw_rxparse_table
     CMD_IDLE    = 3'd0,
     CMD_REQUEST = 3'd1,
     CMD_WAIT    = 3'd2,
-    CMD_HASH    = 3'd3,
-    CMD_READ    = 3'd4,
-    CMD_DECIDE  = 3'd5,
-    CMD_WRITE   = 3'd6,
-    CMD_RESPOND = 3'd7
+    CMD_READ    = 3'd3,
+    CMD_DECIDE  = 3'd4,
+    CMD_WRITE   = 3'd5,
+    CMD_RESPOND = 3'd6
   } cmd_state_e;
 
   // Table sweep after reset
@@ -61,11 +60,6 @@ module cw_rxparse_table
   conn_key_t                                      key_stage_key_q;
   set_index_t                                     key_stage_set;
   fingerprint_t                                   key_stage_fingerprint;
-  logic                                           hash_stage_valid_q;
-  logic                                           hash_stage_tcp_q;
-  conn_key_t                                      hash_stage_key_q;
-  set_index_t                                     hash_stage_set_q;
-  fingerprint_t                                   hash_stage_fingerprint_q;
   logic                                           set_stage_valid_q;
   logic                                           set_stage_tcp_q;
   conn_key_t                                      set_stage_key_q;
@@ -75,8 +69,6 @@ module cw_rxparse_table
   logic                                           set_needs_cfg;
   logic                                           set_leave;
   logic                                           set_free;
-  logic                                           hash_advance;
-  logic                                           hash_free;
   logic                                           key_advance;
 
   // Table RAM
@@ -121,10 +113,12 @@ module cw_rxparse_table
   cmd_state_e                                     cmd_state_q;
   conn_table_op_e                                 cmd_op_q;
   conn_t                                          cmd_conn_q;
-  logic               [                    127:0] cmd_local_ip_q;
-  logic               [                    127:0] cmd_remote_ip_q;
-  logic               [                     15:0] cmd_local_port_q;
-  logic               [                     15:0] cmd_remote_port_q;
+  // Only the key fields of the configuration are hashed
+  // verilator lint_off UNUSEDSIGNAL
+  conn_cfg_t                                      cmd_word;
+  // verilator lint_on UNUSEDSIGNAL
+  logic               [                    127:0] cmd_local_ip;
+  logic               [                    127:0] cmd_remote_ip;
   set_index_t                                     cmd_set_hash;
   fingerprint_t                                   cmd_fingerprint_hash;
   set_index_t                                     cmd_set_q;
@@ -145,9 +139,10 @@ module cw_rxparse_table
     end
   end
 
-  // Hash the key of the next frame
+  // Hash the key of the next frame and read its set once the set stage can take it
   assign look_ready  = rst_n && (!key_stage_valid_q || key_advance);
-  assign key_advance = key_stage_valid_q && hash_free;
+  assign key_advance = key_stage_valid_q && set_free && !sweep_active_q;
+  assign lookup_read = key_advance;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -175,30 +170,6 @@ module cw_rxparse_table
       .fingerprint(key_stage_fingerprint)
   );
 
-  // Read the set once the set stage can take it
-  assign hash_advance = hash_stage_valid_q && set_free && !sweep_active_q;
-  assign hash_free    = !hash_stage_valid_q || hash_advance;
-  assign lookup_read  = hash_advance;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      hash_stage_valid_q <= 1'b0;
-    end else if (key_advance) begin
-      hash_stage_valid_q <= 1'b1;
-    end else if (hash_advance) begin
-      hash_stage_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (key_advance) begin
-      hash_stage_tcp_q         <= key_stage_tcp_q;
-      hash_stage_key_q         <= key_stage_key_q;
-      hash_stage_set_q         <= key_stage_set;
-      hash_stage_fingerprint_q <= key_stage_fingerprint;
-    end
-  end
-
   // Compare fingerprints against the set, held in the RAM output
   always_comb begin
     set_hit      = 1'b0;
@@ -224,7 +195,7 @@ module cw_rxparse_table
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       set_stage_valid_q <= 1'b0;
-    end else if (hash_advance) begin
+    end else if (key_advance) begin
       set_stage_valid_q <= 1'b1;
     end else if (set_leave) begin
       set_stage_valid_q <= 1'b0;
@@ -232,10 +203,10 @@ module cw_rxparse_table
   end
 
   always_ff @(posedge clk) begin
-    if (hash_advance) begin
-      set_stage_tcp_q         <= hash_stage_tcp_q;
-      set_stage_key_q         <= hash_stage_key_q;
-      set_stage_fingerprint_q <= hash_stage_fingerprint_q;
+    if (key_advance) begin
+      set_stage_tcp_q         <= key_stage_tcp_q;
+      set_stage_key_q         <= key_stage_key_q;
+      set_stage_fingerprint_q <= key_stage_fingerprint;
     end
   end
 
@@ -259,7 +230,8 @@ module cw_rxparse_table
 
   cw_fifo #(
       .Width(KeyWidth),
-      .Depth(OutstandingDepth)
+      .Depth(OutstandingDepth),
+      .Macro(1'b1)
   ) u_key_queue (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -356,11 +328,16 @@ module cw_rxparse_table
   assign cmd_write = cmd_state_q == CMD_WRITE && !sweep_active_q && !lookup_read &&
       !set_stage_valid_q;
 
+  // Hash the command's key as its configuration returns
+  assign cmd_word = conn_cfg.rsp_data;
+  assign cmd_local_ip = cmd_word.ipv6 ? cmd_word.local_ip : 128'(cmd_word.local_ip[31:0]);
+  assign cmd_remote_ip = cmd_word.ipv6 ? cmd_word.remote_ip : 128'(cmd_word.remote_ip[31:0]);
+
   cw_rxparse_hash u_cmd_hash (
-      .local_ip   (cmd_local_ip_q),
-      .remote_ip  (cmd_remote_ip_q),
-      .local_port (cmd_local_port_q),
-      .remote_port(cmd_remote_port_q),
+      .local_ip   (cmd_local_ip),
+      .remote_ip  (cmd_remote_ip),
+      .local_port (cmd_word.local_port),
+      .remote_port(cmd_word.remote_port),
       .set_index  (cmd_set_hash),
       .fingerprint(cmd_fingerprint_hash)
   );
@@ -382,10 +359,9 @@ module cw_rxparse_table
         end
         CMD_WAIT: begin
           if (conn_cfg.rsp_valid && tag_is_cmd) begin
-            cmd_state_q <= CMD_HASH;
+            cmd_state_q <= CMD_READ;
           end
         end
-        CMD_HASH: cmd_state_q <= CMD_READ;
         CMD_READ: begin
           if (cmd_read) begin
             cmd_state_q <= CMD_DECIDE;
@@ -439,30 +415,14 @@ module cw_rxparse_table
   endfunction
 
   always_ff @(posedge clk) begin
-    // Only the key fields of the configuration are hashed
-    // verilator lint_off UNUSEDSIGNAL
-    conn_cfg_t cfg_word;
-    // verilator lint_on UNUSEDSIGNAL
     table_set_t updated;
     logic placed;
 
-    cfg_word = conn_cfg.rsp_data;
     if (ctab_cmd.valid && ctab_cmd.ready) begin
       cmd_op_q   <= ctab_cmd.data.op;
       cmd_conn_q <= ctab_cmd.data.conn;
     end
     if (cmd_state_q == CMD_WAIT && conn_cfg.rsp_valid && tag_is_cmd) begin
-      cmd_local_port_q  <= cfg_word.local_port;
-      cmd_remote_port_q <= cfg_word.remote_port;
-      if (cfg_word.ipv6) begin
-        cmd_local_ip_q  <= cfg_word.local_ip;
-        cmd_remote_ip_q <= cfg_word.remote_ip;
-      end else begin
-        cmd_local_ip_q  <= 128'(cfg_word.local_ip[31:0]);
-        cmd_remote_ip_q <= 128'(cfg_word.remote_ip[31:0]);
-      end
-    end
-    if (cmd_state_q == CMD_HASH) begin
       cmd_set_q         <= cmd_set_hash;
       cmd_fingerprint_q <= cmd_fingerprint_hash;
     end
@@ -494,12 +454,15 @@ module cw_rxparse_table
   assign sram_enable = sweep_active_q || lookup_read || cmd_read || cmd_write;
   assign sram_write = sweep_active_q || cmd_write;
   assign sram_address = sweep_active_q ? sweep_index_q :
-      (lookup_read ? hash_stage_set_q : cmd_set_q);
+      (lookup_read ? key_stage_set : cmd_set_q);
   assign sram_write_data = sweep_active_q ? table_set_t'('0) : cmd_new_set_q;
 
+  // Take a macro although the table is below the flop limit, because as flops
+  // its write decode and read multiplexer cost several cells a bit
   cw_sram_1p #(
       .Depth(TableSets),
-      .Width($bits(table_set_t))
+      .Width($bits(table_set_t)),
+      .Macro(1'b1)
   ) u_table (
       .clk       (clk),
       .enable    (sram_enable),
@@ -512,7 +475,7 @@ module cw_rxparse_table
   assign sram_write_bits = $bits(table_set_t)'(sram_write_data);
   assign sram_read_data = table_set_t'(sram_read_bits);
 
-  assign busy = sweep_active_q || key_stage_valid_q || hash_stage_valid_q || set_stage_valid_q ||
+  assign busy = sweep_active_q || key_stage_valid_q || set_stage_valid_q ||
       look_queue_count != '0 || key_queue_count != '0 || match_count != '0 || tag_count != '0 ||
       cmd_state_q != CMD_IDLE;
 

@@ -98,7 +98,8 @@ module cw_rxparse_verdict
 
   cw_fifo #(
       .Width($bits(segment_fields_t)),
-      .Depth(SegmentDepth)
+      .Depth(SegmentDepth),
+      .Macro(1'b1)
   ) u_segment_queue (
       .clk       (clk),
       .rst_n     (rst_n),
