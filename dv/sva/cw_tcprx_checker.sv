@@ -50,6 +50,8 @@ module cw_tcprx_checker
     input logic                  wait_push,
     input logic                  wait_room,
     input logic            [2:0] in_flight,
+    input logic                  side_valid,
+    input logic                  side_pop,
     input logic                  dma_rd_req_valid,
     input logic                  dma_rd_req_ready,
     input dma_req_t              dma_rd_req,
@@ -156,6 +158,8 @@ module cw_tcprx_checker
   else $error("cw_tcprx: item queue overflow");
   assert property (@(posedge clk) disable iff (!rst_n) in_flight <= 3'd4)
   else $error("cw_tcprx: more than four items in flight");
+  assert property (@(posedge clk) disable iff (!rst_n) side_pop |-> side_valid)
+  else $error("cw_tcprx: segment committed without its ACK side fields");
 
   // Check that nothing is accepted during reset
   assert property (@(posedge clk) !rst_n |-> !segment_ready && !command_ready)
@@ -300,6 +304,8 @@ bind cw_tcprx cw_tcprx_checker u_cw_tcprx_checker (
     .wait_push        (issue_finish),
     .wait_room        (wait_room),
     .in_flight        (in_flight_q),
+    .side_valid       (side_valid),
+    .side_pop         (side_pop),
     .dma_rd_req_valid (dma_rd.req_valid),
     .dma_rd_req_ready (dma_rd.req_ready),
     .dma_rd_req       (dma_rd.req),

@@ -64,6 +64,15 @@ module cw_tcprx
   logic                           rx_room;
   logic                           tx_room;
   logic                           cfg_room;
+  logic                           side_room;
+  // Read only by the checker
+  // verilator lint_off UNUSEDSIGNAL
+  logic                           side_valid;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                           side_pop;
+  ack_side_t                      side_push_data;
+  ack_side_t                      side_head;
+  logic    [  FifoCountWidth-1:0] side_count;
 
   logic                           issue_valid_q;
   item_t                          issue_item_q;
@@ -74,7 +83,7 @@ module cw_tcprx
   // Accept only with room for the item everywhere up to its commit. The FIFO
   // terms are implied by the in-flight limit and only guard against a change of it.
   assign entry_open = rst_n && cfg.init_done && !issue_valid_q &&
-      in_flight_q < InFlightLimit && wait_room && rx_room && tx_room && cfg_room;
+      in_flight_q < InFlightLimit && wait_room && rx_room && tx_room && cfg_room && side_room;
   // Reports go first. A command waits until no report is queued or in flight,
   // so a report never reaches a connection opened after it was raised.
   // The turn alternates only while both a segment and a command wait, so a lone segment is taken
@@ -122,9 +131,46 @@ module cw_tcprx
       entry_item.op = conn_cmd.data.op;
       entry_item.segment.conn = conn_cmd.data.conn;
     end else begin
-      entry_item.segment = rx_segment.data;
+      entry_item.segment = '{
+          conn: rx_segment.data.conn,
+          seq: rx_segment.data.seq,
+          ack: rx_segment.data.ack,
+          flags: rx_segment.data.flags,
+          ts_present: rx_segment.data.ts_present,
+          ts_val: rx_segment.data.ts_val,
+          payload_addr: rx_segment.data.payload_addr,
+          payload_len: rx_segment.data.payload_len,
+          frame_id: rx_segment.data.frame_id
+      };
     end
   end
+
+  // Park the fields that only the ACK fields carry until the segment commits.
+  // This queue and the wide ones below sit in register file macros although
+  // they are below the flop limit, because as flops every bit also costs a
+  // write multiplexer and a share of the read multiplexer.
+  assign side_push_data = '{
+          window: rx_segment.data.window,
+          ts_ecr: rx_segment.data.ts_ecr,
+          sack_count: rx_segment.data.sack_count,
+          sack: rx_segment.data.sack
+      };
+
+  cw_fifo #(
+      .Width($bits(ack_side_t)),
+      .Depth(InFlightMax),
+      .Macro(1'b1)
+  ) u_side_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(segment_take),
+      .push_ready(side_room),
+      .push_data (side_push_data),
+      .pop_valid (side_valid),
+      .pop_ready (side_pop),
+      .pop_data  (side_head),
+      .count     (side_count)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -140,18 +186,21 @@ module cw_tcprx
   // --------------------------------------------------------------------------
   // Context reads, one item at a time on three ports
   // --------------------------------------------------------------------------
+  logic    [HistoryDepth-1:0] history_valid_q;
+  conn_t   [HistoryDepth-1:0] history_conn_q;
+  rx_ctx_t                    history_data_q  [HistoryDepth];
   logic    request_valid_q;
-  conn_t   request_conn_q;
-  rx_ctx_t request_data_q;
+  logic    request_older_q;
   logic    request_load;
   logic    write_valid_q;
-  conn_t   write_conn_q;
-  rx_ctx_t write_data_q;
 
   // A write-back waits in the request register and goes first. A read goes straight from the issue
   // stage whenever that register is empty, so all three reads leave in the cycle after the take.
   // A read that is offered stays offered until ctx takes it, and a write-back raised meanwhile
   // waits behind it, which the write-back history covers.
+  // The request register holds no data of its own. Its write-back is the newest history entry,
+  // or the one after it once a later item has committed, because that item's write-back then
+  // waits behind it and no third commit can happen meanwhile.
   logic direct_read;
   logic read_offered_q;
 
@@ -194,22 +243,20 @@ module cw_tcprx
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       request_valid_q <= 1'b0;
+      request_older_q <= 1'b0;
     end else if (request_load) begin
       request_valid_q <= write_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (request_load) begin
-      request_conn_q <= write_conn_q;
-      request_data_q <= write_data_q;
+      request_older_q <= 1'b0;
+    end else if (commit) begin
+      request_older_q <= 1'b1;
     end
   end
 
   assign tcp_rx.req_valid = request_valid_q || direct_read;
   assign tcp_rx.req_write = request_valid_q;
-  assign tcp_rx.req_index = request_valid_q ? request_conn_q : issue_item_q.segment.conn;
-  assign tcp_rx.req_data = tcp_rx_ctx_t'(request_data_q);
+  assign tcp_rx.req_index = request_valid_q ? (request_older_q ? history_conn_q[1] :
+      history_conn_q[0]) : issue_item_q.segment.conn;
+  assign tcp_rx.req_data = tcp_rx_ctx_t'(request_older_q ? history_data_q[1] : history_data_q[0]);
 
   assign tcp_tx.req_valid = issue_valid_q && !issue_done_q[PORT_TX];
   assign tcp_tx.req_write = 1'b0;
@@ -242,7 +289,8 @@ module cw_tcprx
 
   cw_fifo #(
       .Width($bits(item_t)),
-      .Depth(InFlightMax)
+      .Depth(InFlightMax),
+      .Macro(1'b1)
   ) u_wait_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -258,7 +306,8 @@ module cw_tcprx
   // Responses have no ready, and the in-flight limit keeps these from filling
   cw_fifo #(
       .Width($bits(rx_ctx_t)),
-      .Depth(InFlightMax)
+      .Depth(InFlightMax),
+      .Macro(1'b1)
   ) u_rx_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -318,22 +367,19 @@ module cw_tcprx
   // --------------------------------------------------------------------------
   // Join, with forwarding of recent write-backs
   // --------------------------------------------------------------------------
-  logic    [             3:0] stage_valid;
-  conn_t   [             3:0] stage_conn;
+  logic    [             2:0] stage_valid;
+  conn_t   [             2:0] stage_conn;
   logic                       hazard;
   logic                       advance;
   logic                       decide_valid;
   result_t                    decide_result;
   logic                       can_commit;
-  logic    [HistoryDepth-1:0] history_valid_q;
-  conn_t   [HistoryDepth-1:0] history_conn_q;
-  rx_ctx_t                    history_data_q  [HistoryDepth];
   rx_ctx_t                    join_context;
 
   // Hold a segment back while an older one of its connection is deciding
   always_comb begin
     hazard = 1'b0;
-    for (int stage = 0; stage < 4; stage++) begin
+    for (int stage = 0; stage < 3; stage++) begin
       if (stage_valid[stage] && stage_conn[stage] == wait_head.segment.conn) begin
         hazard = 1'b1;
       end
@@ -363,6 +409,7 @@ module cw_tcprx
       .in_context      (join_context),
       .in_tx           (tx_head),
       .in_cfg          (cfg_head),
+      .in_side         (side_head),
       .now_us          (time_base.data.now_us),
       .delack_us       (cfg.cfg.delack_us),
       .reassembly_shift(cfg.cfg.reassembly_shift),
@@ -399,6 +446,7 @@ module cw_tcprx
       (quiet || !decide_result.needs_quiet);
   assign commit = decide_valid && can_commit;
   assign report_commit = commit && decide_result.report;
+  assign side_pop = commit && !decide_result.command && !decide_result.report;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -407,13 +455,6 @@ module cw_tcprx
       write_valid_q <= decide_result.write_context;
     end else if (request_load) begin
       write_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (commit) begin
-      write_conn_q <= decide_result.conn;
-      write_data_q <= decide_result.rx_context;
     end
   end
 
@@ -438,7 +479,8 @@ module cw_tcprx
 
   cw_fifo #(
       .Width($bits(ack_fields_t)),
-      .Depth(InFlightMax)
+      .Depth(InFlightMax),
+      .Macro(1'b1)
   ) u_ack_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -602,7 +644,7 @@ module cw_tcprx
   assign busy = in_flight_q != '0 || issue_valid_q || request_valid_q || write_valid_q ||
       wait_count != '0 || rx_count != '0 || tx_count != '0 || cfg_count != '0 ||
       ack_count != '0 || event_count != '0 || drop_count != '0 || timer_count != '0 ||
-      conn_event_count != '0 || deliver_busy || reassembly_busy || report_count != '0 ||
+      conn_event_count != '0 || side_count != '0 || deliver_busy || reassembly_busy || report_count != '0 ||
       reports_in_flight_q != '0;
 
 endmodule

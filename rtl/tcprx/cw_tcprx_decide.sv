@@ -13,13 +13,14 @@ module cw_tcprx_decide
     input rx_ctx_t   in_context,
     input tx_view_t  in_tx,
     input cfg_view_t in_cfg,
+    input ack_side_t in_side,
 
     input time_us_t    now_us,
     input logic [31:0] delack_us,
     input logic [ 4:0] reassembly_shift,
 
-    output logic    [3:0] stage_valid,
-    output conn_t   [3:0] stage_conn,
+    output logic    [2:0] stage_valid,
+    output conn_t   [2:0] stage_conn,
     output logic          out_valid,
     output result_t       out_result
 );
@@ -320,10 +321,10 @@ module cw_tcprx_decide
   end
 
   // --------------------------------------------------------------------------
-  // Stage 4: new context and the messages to send
+  // Commit stage: new context and the messages to send
   // --------------------------------------------------------------------------
   block_update_t d3_blocks;
-  rx_segment_t   d3_segment;
+  segment_view_t d3_segment;
   rx_ctx_t       d3_old;
   rx_ctx_t       next_context;
   result_t       result;
@@ -405,6 +406,7 @@ module cw_tcprx_decide
 
   always_comb begin
     next_context = d3_old;
+    next_context.reserved = '0;
     if (d3_item_q.command) begin
       case (d3_item_q.op)
         CONN_OPEN: begin
@@ -490,6 +492,7 @@ module cw_tcprx_decide
     result.conn = d3_segment.conn;
     result.rx_context = next_context;
     result.write_context = 1'b1;
+    result.command = d3_item_q.command;
     result.report = d3_item_q.report;
     result.frame_id = d3_segment.frame_id;
 
@@ -498,13 +501,13 @@ module cw_tcprx_decide
     result.ack.conn = d3_segment.conn;
     result.ack.seq = d3_segment.seq;
     result.ack.ack = d3_segment.ack;
-    result.ack.window_scaled = 32'(d3_segment.window) << d3_snd_wscale_q;
+    result.ack.window_scaled = 32'(in_side.window) << d3_snd_wscale_q;
     result.ack.flags = d3_segment.flags;
     result.ack.ts_present = d3_segment.ts_present && d3_ts_enabled_q;
-    result.ack.ts_ecr = d3_segment.ts_ecr;
+    result.ack.ts_ecr = in_side.ts_ecr;
     if (d3_sack_enabled_q) begin
-      result.ack.sack_count = d3_segment.sack_count;
-      result.ack.sack = d3_segment.sack;
+      result.ack.sack_count = in_side.sack_count;
+      result.ack.sack = in_side.sack;
     end
     result.ack.payload_len = d3_segment.payload_len;
 
@@ -577,23 +580,11 @@ module cw_tcprx_decide
         d3_item_q.op != CONN_UPDATE);
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      out_valid <= 1'b0;
-    end else if (advance) begin
-      out_valid <= d3_valid_q;
-    end
-  end
+  // Commit from this stage, so the result is not registered again
+  assign out_valid = d3_valid_q;
+  assign out_result = result;
 
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      out_result <= result;
-    end
-  end
-
-  assign stage_valid = {out_valid, d3_valid_q, d2_valid_q, d1_valid_q};
-  assign stage_conn = {
-    out_result.conn, d3_item_q.segment.conn, d2_item_q.segment.conn, d1_item_q.segment.conn
-  };
+  assign stage_valid = {d3_valid_q, d2_valid_q, d1_valid_q};
+  assign stage_conn = {d3_item_q.segment.conn, d2_item_q.segment.conn, d1_item_q.segment.conn};
 
 endmodule

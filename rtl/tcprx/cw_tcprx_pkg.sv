@@ -40,13 +40,35 @@ package cw_tcprx_pkg;
     logic        sack_enabled;
   } cfg_view_t;
 
+  // Segment fields that the decision stages read
+  typedef struct packed {
+    conn_t       conn;
+    seq_t        seq;
+    seq_t        ack;
+    tcp_flags_t  flags;
+    logic        ts_present;
+    logic [31:0] ts_val;
+    fs_addr_t    payload_addr;
+    frame_len_t  payload_len;
+    logic [8:0]  frame_id;
+  } segment_view_t;
+
+  // Segment fields that only the ACK fields carry. They wait beside the
+  // pipeline and rejoin the item at its commit.
+  typedef struct packed {
+    logic [15:0]                  window;
+    logic [31:0]                  ts_ecr;
+    logic [2:0]                   sack_count;
+    sack_block_t [SackBlocks-1:0] sack;
+  } ack_side_t;
+
   // One unit of work: a segment, a connection command or a drain report. A
   // report carries the new delivery pointer in segment.seq.
   typedef struct packed {
-    logic        command;
-    logic        report;
-    conn_op_e    op;
-    rx_segment_t segment;
+    logic          command;
+    logic          report;
+    conn_op_e      op;
+    segment_view_t segment;
   } item_t;
 
   // Byte ranges of one segment that go to the frame store reader
@@ -150,6 +172,7 @@ package cw_tcprx_pkg;
     logic         send_extent;
     extent_t      extent;
     logic         needs_quiet;
+    logic         command;
     logic         report;
   } result_t;
 
