@@ -301,7 +301,7 @@ bind cw_tcprx cw_tcprx_checker u_cw_tcprx_checker (
     .rx_room          (rx_room),
     .tx_room          (tx_room),
     .cfg_room         (cfg_room),
-    .wait_push        (issue_finish),
+    .wait_push        (wait_push),
     .wait_room        (wait_room),
     .in_flight        (in_flight_q),
     .side_valid       (side_valid),

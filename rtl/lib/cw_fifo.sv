@@ -4,7 +4,10 @@ module cw_fifo #(
     parameter int Width = 32,
     parameter int Depth = 4,
     // Keep the words in a RAM macro although they are below the flop limit
-    parameter bit Macro = 1'b0
+    parameter bit Macro = 1'b0,
+    // Words held past the RAM. One is enough for a queue that is popped at most
+    // every second cycle, two keep a pop every cycle.
+    parameter int OutputDepth = 2
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
@@ -79,8 +82,8 @@ module cw_fifo #(
     assign pop_valid = count_q != '0;
     assign pop_data  = memory[read_pointer_q];
   end else begin : g_ram
-    localparam int OutputDepth = 2;
     localparam logic [1:0] OutputFull = OutputDepth[1:0];
+    localparam bit TwoOutputs = OutputDepth > 1;
 
     logic [  CountWidth-1:0] ram_count_q;
     logic [PointerWidth-1:0] ram_write_pointer_q;
@@ -145,8 +148,9 @@ module cw_fifo #(
       end
     end
 
-    // Fill the output stage, returning read first, then the bypass
-    assign output_tail = output_head_q ^ output_count_q[0];
+    // Fill the output stage, returning read first, then the bypass. With one output word the
+    // returning read and the bypass never meet.
+    assign output_tail = TwoOutputs && (output_head_q ^ output_count_q[0]);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -154,7 +158,7 @@ module cw_fifo #(
         output_head_q  <= 1'b0;
       end else begin
         output_count_q <= output_kept + 2'(bypass);
-        if (pop) begin
+        if (pop && TwoOutputs) begin
           output_head_q <= !output_head_q;
         end
       end
@@ -165,7 +169,7 @@ module cw_fifo #(
         output_data_q[output_tail] <= ram_read_data;
       end
       if (bypass) begin
-        output_data_q[output_tail^read_pending_q] <= push_data;
+        output_data_q[TwoOutputs&&(output_tail^read_pending_q)] <= push_data;
       end
     end
 

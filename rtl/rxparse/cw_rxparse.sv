@@ -204,9 +204,11 @@ module cw_rxparse
     end
   end
 
+  // Records come at most one a frame, so one output word past the RAM is enough
   cw_fifo #(
       .Width($bits(frame_record_t)),
-      .Depth(RecordDepth)
+      .Depth(RecordDepth),
+      .OutputDepth(1)
   ) u_record_queue (
       .clk       (clk),
       .rst_n     (rst_n),

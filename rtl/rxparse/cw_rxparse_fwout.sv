@@ -81,7 +81,11 @@ module cw_rxparse_fwout
 
   assign queue_pop = state_q == FW_IDLE && queue_pop_valid && !drop_pending_q;
 
-  cw_rxparse_reader u_reader (
+  // Frames start on a store word, so two words ahead keep the beats flowing
+  cw_rxparse_reader #(
+      .WordAligned(1'b1),
+      .BufferDepth(2)
+  ) u_reader (
       .clk          (clk),
       .rst_n        (rst_n),
       .request_valid(reader_request_valid),

@@ -3,7 +3,12 @@
 module cw_rxparse_reader
   import cw_pkg::*;
   import cw_rxparse_pkg::*;
-(
+#(
+    // Every range starts on a store word, so no beat spans two words
+    parameter bit WordAligned = 1'b0,
+    // Store words fetched ahead, a power of two
+    parameter int unsigned BufferDepth = 4
+) (
     input logic clk,
     input logic rst_n,
 
@@ -30,7 +35,6 @@ module cw_rxparse_reader
     output logic busy
 );
 
-  localparam int unsigned BufferDepth = 4;
   localparam int unsigned PointerWidth = $clog2(BufferDepth);
   localparam int unsigned CountWidth = PointerWidth + 1;
   localparam int unsigned FetchWidth = FrameLenWidth - WordByteWidth + 1;
@@ -73,8 +77,13 @@ module cw_rxparse_reader
   assign emit = active_q && have_bytes && (!out_valid_q || out_ready);
   assign pops = !emit ? '0 : (last_beat ? count_q : CountWidth'(word_crossed));
 
-  // Take eight bytes from the head word and the next
-  assign window = {buffer_q[read_ptr_q+1'b1], buffer_q[read_ptr_q]} >> {byte_pos_q, 3'b000};
+  // Take eight bytes from the head word and the next, or one lane of the head word
+  if (WordAligned) begin : g_lane
+    assign window = (2 * StoreWordWidth)'(buffer_q[read_ptr_q] >>
+        {byte_pos_q[WordByteWidth-1:3], 6'b000000});
+  end else begin : g_bytes
+    assign window = {buffer_q[read_ptr_q+1'b1], buffer_q[read_ptr_q]} >> {byte_pos_q, 3'b000};
+  end
 
   // Fetch words while the buffer has room
   assign word_request = active_q && fetch_left_q != '0 &&

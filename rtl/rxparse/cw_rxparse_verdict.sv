@@ -70,10 +70,7 @@ module cw_rxparse_verdict
   logic                                    to_drop;
   logic                                    to_tcprx;
   logic                                    to_firmware;
-  logic                                    out_free;
   logic                                    advance;
-  logic                                    segment_valid_q;
-  rx_segment_t                             segment_q;
 
   // Split each record three ways, taking it only when every branch can
   assign record_ready       = options_in_ready && look_ready && segment_push_ready;
@@ -135,7 +132,6 @@ module cw_rxparse_verdict
   assign to_drop = segment_head.is_tcp && options_result.bad;
   assign to_tcprx = !to_drop && segment_head.is_tcp && result_matched;
   assign to_firmware = !to_drop && !to_tcprx;
-  assign out_free = !segment_valid_q || rx_segment.ready;
 
   assign job_valid = head_valid && keep && to_firmware;
   assign job = '{
@@ -151,45 +147,31 @@ module cw_rxparse_verdict
   assign drop.frame_id = segment_head.frame_id;
 
   assign advance = head_valid && (!keep ||
-      (to_tcprx ? out_free : (to_firmware && job_ready) || drop_grant));
+      (to_tcprx ? rx_segment.ready : (to_firmware && job_ready) || drop_grant));
   assign segment_pop_ready = advance;
   assign options_out_ready = advance;
   assign result_ready = advance;
   assign retire = advance;
 
-  // Hold the segment descriptor until tcprx takes it
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      segment_valid_q <= 1'b0;
-    end else if (advance && keep && to_tcprx) begin
-      segment_valid_q <= 1'b1;
-    end else if (rx_segment.ready) begin
-      segment_valid_q <= 1'b0;
-    end
-  end
+  // Offer the descriptor straight from the heads of the branches, which hold until tcprx takes it
+  assign rx_segment.valid = head_valid && keep && to_tcprx;
+  assign rx_segment.data = '{
+          conn: result_conn,
+          seq: segment_head.seq,
+          ack: segment_head.ack,
+          flags: segment_head.flags,
+          window: segment_head.window,
+          ts_present: options_result.ts_present,
+          ts_val: options_result.ts_val,
+          ts_ecr: options_result.ts_ecr,
+          sack_count: options_result.sack_count,
+          sack: options_result.sack,
+          payload_addr: segment_head.payload_addr,
+          payload_len: segment_head.payload_len,
+          frame_id: segment_head.frame_id
+      };
 
-  always_ff @(posedge clk) begin
-    if (advance && keep && to_tcprx) begin
-      segment_q.conn         <= result_conn;
-      segment_q.seq          <= segment_head.seq;
-      segment_q.ack          <= segment_head.ack;
-      segment_q.flags        <= segment_head.flags;
-      segment_q.window       <= segment_head.window;
-      segment_q.ts_present   <= options_result.ts_present;
-      segment_q.ts_val       <= options_result.ts_val;
-      segment_q.ts_ecr       <= options_result.ts_ecr;
-      segment_q.sack_count   <= options_result.sack_count;
-      segment_q.sack         <= options_result.sack;
-      segment_q.payload_addr <= segment_head.payload_addr;
-      segment_q.payload_len  <= segment_head.payload_len;
-      segment_q.frame_id     <= segment_head.frame_id;
-    end
-  end
-
-  assign rx_segment.valid = segment_valid_q;
-  assign rx_segment.data = segment_q;
-
-  assign busy = options_busy || segment_count != '0 || segment_valid_q || end_count != '0;
+  assign busy = options_busy || segment_count != '0 || end_count != '0;
 
   logic unused;
   assign unused = end_push_ready;

@@ -79,6 +79,10 @@ module cw_tcprx
   logic    [                 2:0] issue_done_q;
   logic    [                 2:0] issue_now;
   logic                           issue_finish;
+  logic                           take;
+  logic                           take_finish;
+  logic                           wait_push;
+  item_t                          wait_item;
 
   // Accept only with room for the item everywhere up to its commit. The FIFO
   // terms are implied by the in-flight limit and only guard against a change of it.
@@ -95,6 +99,7 @@ module cw_tcprx
   assign command_waiting = conn_cmd.valid && reports_in_flight_q == '0;
   assign segment_take = rx_segment.valid && rx_segment.ready;
   assign command_take = conn_cmd.valid && conn_cmd.ready;
+  assign take = segment_take || command_take || report_take;
 
   cw_fifo #(
       .Width($bits(report_t)),
@@ -178,7 +183,7 @@ module cw_tcprx
       in_flight_q <= '0;
     end else begin
       turn_command_q <= !turn_command_q;
-      in_flight_q <= in_flight_q + InFlightWidth'(segment_take || command_take || report_take) -
+      in_flight_q <= in_flight_q + InFlightWidth'(take) -
           InFlightWidth'(commit);
     end
   end
@@ -194,8 +199,8 @@ module cw_tcprx
   logic    request_load;
   logic    write_valid_q;
 
-  // A write-back waits in the request register and goes first. A read goes straight from the issue
-  // stage whenever that register is empty, so all three reads leave in the cycle after the take.
+  // A write-back waits in the request register and goes first. The reads are offered in the cycle
+  // of the take whenever no write-back waits, and from the issue stage until ctx takes them.
   // A read that is offered stays offered until ctx takes it, and a write-back raised meanwhile
   // waits behind it, which the write-back history covers.
   // The request register holds no data of its own. Its write-back is the newest history entry,
@@ -205,8 +210,8 @@ module cw_tcprx
   logic read_offered_q;
 
   assign request_load = (!request_valid_q || tcp_rx.req_ready) && !direct_read;
-  assign direct_read = issue_valid_q && !issue_done_q[PORT_RX] && !request_valid_q &&
-      (!write_valid_q || read_offered_q);
+  assign direct_read = !request_valid_q && ((issue_valid_q && !issue_done_q[PORT_RX] &&
+      (!write_valid_q || read_offered_q)) || (take && !write_valid_q));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -220,13 +225,18 @@ module cw_tcprx
   assign issue_now[PORT_CFG] = conn_cfg.req_valid && conn_cfg.req_ready;
   assign issue_finish = issue_valid_q && ((issue_done_q | issue_now) == 3'b111);
 
+  // An item whose three reads all leave in the cycle of its take skips the issue stage
+  assign take_finish = take && issue_now == 3'b111;
+  assign wait_push = issue_finish || take_finish;
+  assign wait_item = issue_valid_q ? issue_item_q : entry_item;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       issue_valid_q <= 1'b0;
       issue_done_q  <= '0;
-    end else if (segment_take || command_take || report_take) begin
-      issue_valid_q <= 1'b1;
-      issue_done_q  <= '0;
+    end else if (take) begin
+      issue_valid_q <= !take_finish;
+      issue_done_q  <= issue_now;
     end else if (issue_finish) begin
       issue_valid_q <= 1'b0;
     end else begin
@@ -235,7 +245,7 @@ module cw_tcprx
   end
 
   always_ff @(posedge clk) begin
-    if (segment_take || command_take || report_take) begin
+    if (take) begin
       issue_item_q <= entry_item;
     end
   end
@@ -255,17 +265,17 @@ module cw_tcprx
   assign tcp_rx.req_valid = request_valid_q || direct_read;
   assign tcp_rx.req_write = request_valid_q;
   assign tcp_rx.req_index = request_valid_q ? (request_older_q ? history_conn_q[1] :
-      history_conn_q[0]) : issue_item_q.segment.conn;
+      history_conn_q[0]) : wait_item.segment.conn;
   assign tcp_rx.req_data = tcp_rx_ctx_t'(request_older_q ? history_data_q[1] : history_data_q[0]);
 
-  assign tcp_tx.req_valid = issue_valid_q && !issue_done_q[PORT_TX];
+  assign tcp_tx.req_valid = (issue_valid_q && !issue_done_q[PORT_TX]) || take;
   assign tcp_tx.req_write = 1'b0;
-  assign tcp_tx.req_index = issue_item_q.segment.conn;
+  assign tcp_tx.req_index = wait_item.segment.conn;
   assign tcp_tx.req_data = '0;
 
-  assign conn_cfg.req_valid = issue_valid_q && !issue_done_q[PORT_CFG];
+  assign conn_cfg.req_valid = (issue_valid_q && !issue_done_q[PORT_CFG]) || take;
   assign conn_cfg.req_write = 1'b0;
-  assign conn_cfg.req_index = issue_item_q.segment.conn;
+  assign conn_cfg.req_index = wait_item.segment.conn;
   assign conn_cfg.req_data = '0;
 
   // --------------------------------------------------------------------------
@@ -294,9 +304,9 @@ module cw_tcprx
   ) u_wait_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(issue_finish),
+      .push_valid(wait_push),
       .push_ready(wait_room),
-      .push_data (issue_item_q),
+      .push_data (wait_item),
       .pop_valid (wait_valid),
       .pop_ready (join_fire),
       .pop_data  (wait_head),

@@ -10,7 +10,10 @@ module cw_tcprx_decide
 
     input logic      in_valid,
     input item_t     in_item,
+    // The reserved bits are written as zero and never read
+    // verilator lint_off UNUSEDSIGNAL
     input rx_ctx_t   in_context,
+    // verilator lint_on UNUSEDSIGNAL
     input tx_view_t  in_tx,
     input cfg_view_t in_cfg,
     input ack_side_t in_side,
@@ -26,13 +29,49 @@ module cw_tcprx_decide
 );
 
   localparam logic [15:0] SegmentLenZero = 16'd0;
+  localparam int SlotCount = 4;
+  localparam int SlotWidth = $clog2(SlotCount);
+
+  typedef logic [SlotWidth-1:0] slot_t;
+
+
+  // --------------------------------------------------------------------------
+  // Context slots: the whole context waits in a register file from the join
+  // to the commit, and the stages carry only the fields they read
+  // --------------------------------------------------------------------------
+  slot_t                       join_slot_q;
+  slot_t                       d1_slot_q;
+  slot_t                       d2_slot_q;
+  slot_t                       d3_slot_q;
+  logic                        slot_read;
+  slot_t                       slot_read_address;
+  logic  [RxCtxFieldBits-1:0] slot_data;
+  ctx_flags_t                  in_flags;
+
+  assign in_flags = '{
+          state: in_context.state,
+          rcv_nxt: in_context.rcv_nxt,
+          ooo_count: in_context.ooo_count,
+          unacked_segments: in_context.unacked_segments,
+          delack_armed: in_context.delack_armed,
+          drain_active: in_context.drain_active
+      };
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      join_slot_q <= '0;
+    end else if (advance && in_valid) begin
+      join_slot_q <= join_slot_q + 1'b1;
+    end
+  end
+
 
   // --------------------------------------------------------------------------
   // Stage 1: differences against the receive context
   // --------------------------------------------------------------------------
   logic            d1_valid_q;
   item_t           d1_item_q;
-  rx_ctx_t         d1_context_q;
+  ctx_flags_t      d1_context_q;
   logic     [31:0] d1_peer_ts_recent_q;
   logic     [15:0] d1_mss_q;
   logic     [ 3:0] d1_snd_wscale_q;
@@ -62,7 +101,8 @@ module cw_tcprx_decide
   always_ff @(posedge clk) begin
     if (advance) begin
       d1_item_q <= in_item;
-      d1_context_q <= in_context;
+      d1_slot_q <= join_slot_q;
+      d1_context_q <= in_flags;
       d1_peer_ts_recent_q <= in_cfg.peer_ts_recent;
       d1_mss_q <= in_cfg.mss;
       d1_snd_wscale_q <= in_cfg.snd_wscale;
@@ -90,7 +130,7 @@ module cw_tcprx_decide
   // --------------------------------------------------------------------------
   logic            d2_valid_q;
   item_t           d2_item_q;
-  rx_ctx_t         d2_context_q;
+  ctx_flags_t      d2_context_q;
   logic     [31:0] d2_peer_ts_recent_q;
   logic     [15:0] d2_mss_q;
   logic     [ 3:0] d2_snd_wscale_q;
@@ -133,6 +173,7 @@ module cw_tcprx_decide
   always_ff @(posedge clk) begin
     if (advance) begin
       d2_item_q <= d1_item_q;
+      d2_slot_q <= d1_slot_q;
       d2_context_q <= d1_context_q;
       d2_peer_ts_recent_q <= d1_peer_ts_recent_q;
       d2_mss_q <= d1_mss_q;
@@ -196,7 +237,7 @@ module cw_tcprx_decide
 
   logic            d3_valid_q;
   item_t           d3_item_q;
-  rx_ctx_t         d3_context_q;
+  ctx_flags_t      d3_context_q;
   logic     [31:0] d3_peer_ts_recent_q;
   logic     [ 3:0] d3_snd_wscale_q;
   logic            d3_ts_enabled_q;
@@ -295,6 +336,7 @@ module cw_tcprx_decide
   always_ff @(posedge clk) begin
     if (advance) begin
       d3_item_q <= d2_item_q;
+      d3_slot_q <= d2_slot_q;
       d3_context_q <= d2_context_q;
       d3_peer_ts_recent_q <= d2_peer_ts_recent_q;
       d3_snd_wscale_q <= d2_snd_wscale_q;
@@ -319,6 +361,26 @@ module cw_tcprx_decide
       d3_offset_zero_q <= d2_offset_zero_q;
     end
   end
+
+  // Read the slot of the item that holds the commit stage next cycle. The read
+  // repeats while that stage waits, because the RAM does not hold its output.
+  assign slot_read = advance ? d2_valid_q : d3_valid_q;
+  assign slot_read_address = advance ? d2_slot_q : d3_slot_q;
+
+  cw_sram_1r1w #(
+      .Depth(SlotCount),
+      .Width(RxCtxFieldBits),
+      .Macro(1'b1),
+      .Hold (1'b0)
+  ) u_slots (
+      .clk          (clk),
+      .write_enable (advance && in_valid),
+      .write_address(join_slot_q),
+      .write_data   (in_context[RxCtxFieldBits-1:0]),
+      .read_enable  (slot_read),
+      .read_address (slot_read_address),
+      .read_data    (slot_data)
+  );
 
   // --------------------------------------------------------------------------
   // Commit stage: new context and the messages to send
@@ -361,7 +423,16 @@ module cw_tcprx_decide
   );
 
   assign d3_segment = d3_item_q.segment;
-  assign d3_old = d3_context_q;
+  // Take the fields that steer the commit from flops and the rest from the slot
+  always_comb begin
+    d3_old = rx_ctx_t'(slot_data);
+    d3_old.state = d3_context_q.state;
+    d3_old.rcv_nxt = d3_context_q.rcv_nxt;
+    d3_old.ooo_count = d3_context_q.ooo_count;
+    d3_old.unacked_segments = d3_context_q.unacked_segments;
+    d3_old.delack_armed = d3_context_q.delack_armed;
+    d3_old.drain_active = d3_context_q.drain_active;
+  end
   assign accepted = d3_class_q == CLASS_ACCEPT;
   assign established = d3_old.state == TCP_ESTABLISHED;
 

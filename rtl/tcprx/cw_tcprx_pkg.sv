@@ -6,8 +6,10 @@ package cw_tcprx_pkg;
   // Receive context with the delayed-ACK deadline carved from the reserved bits.
   // Keep the layout bit for bit equal to tcp_rx_ctx_t until the shared package
   // carries delack_deadline itself.
+  localparam int unsigned RxCtxFieldBits = 443 + 32;
+
   typedef struct packed {
-    logic [TcpRxCtxWidth-443-32-1:0] reserved;
+    logic [TcpRxCtxWidth-RxCtxFieldBits-1:0] reserved;
     time_us_t delack_deadline;
     tcp_state_e state;
     seq_t rcv_nxt;
@@ -23,6 +25,16 @@ package cw_tcprx_pkg;
     logic drain_active;
     logic [15:0] frames_accepted;
   } rx_ctx_t;
+
+  // Receive context fields that the decision stages read before the commit
+  typedef struct packed {
+    tcp_state_e  state;
+    seq_t        rcv_nxt;
+    logic [2:0]  ooo_count;
+    logic [1:0]  unacked_segments;
+    logic        delack_armed;
+    logic        drain_active;
+  } ctx_flags_t;
 
   // Fields of the send context that tcprx reads
   typedef struct packed {

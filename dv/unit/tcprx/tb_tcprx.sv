@@ -1106,6 +1106,7 @@ module tb_tcprx;
   rx_segment_t segment_queue[$];
   conn_cmd_t   command_queue[$];
   longint      accept_cycles[$];
+  longint      ack_cycles[$];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1177,6 +1178,7 @@ module tb_tcprx;
         if (rx_chunk.data.last) checked_chunks++;
       end
       if (ack_fields.valid && ack_fields.ready) begin
+        ack_cycles.push_back(cycle_count);
         if (expect_ack.size() == 0) fail("unexpected ACK fields");
         if (ack_fields.data != expect_ack[0]) begin
           fail($sformatf(
@@ -1920,8 +1922,26 @@ module tb_tcprx;
     for (int conn = 0; conn < int'(conns); conn++) fill_all(conn);
   endtask
 
+  // Report how long a lone in-order segment takes from its take to its commit. Its ACK fields
+  // leave the queue one cycle after the commit.
+  task automatic measure_latency();
+    seq_t seq;
+    wait_idle();
+    accept_cycles.delete();
+    ack_cycles.delete();
+    seq = model[0].rcv_nxt;
+    send_segment(plain_segment(0, seq, 8), 1'b0);
+    while (actions.size() != 0) @(posedge clk);
+    wait_idle();
+    if (accept_cycles.size() != 1 || ack_cycles.size() != 1) fail("latency run lost its segment");
+    $display("tb_tcprx: a lone in-order segment commits %0d cycles after its take",
+             ack_cycles[0] - accept_cycles[0] - 1);
+    fill_all(0);
+  endtask
+
   task automatic run_rate();
     real rate;
+    measure_latency();
     measure("in-order, 8 connections", 1'b0, 1'b0, 160);
     measure("in-order, one connection", 1'b0, 1'b1, 160);
     measure("out-of-order, 8 connections", 1'b1, 1'b0, 160);
