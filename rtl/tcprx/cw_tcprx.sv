@@ -55,6 +55,7 @@ module cw_tcprx
   logic                           report_commit;
   logic                           turn_command_q;
   logic                           entry_open;
+  logic                           command_pick;
   logic                           segment_take;
   logic                           command_take;
   logic                           command_waiting;
@@ -93,9 +94,10 @@ module cw_tcprx
   // The turn alternates only while both a segment and a command wait, so a lone segment is taken
   // in the cycle it arrives
   assign report_take = entry_open && report_waiting;
-  assign rx_segment.ready = entry_open && !report_waiting && (!turn_command_q || !command_waiting);
-  assign conn_cmd.ready = entry_open && !report_waiting && (turn_command_q || !rx_segment.valid) &&
+  assign command_pick = !report_waiting && (turn_command_q || !rx_segment.valid) &&
       reports_in_flight_q == '0;
+  assign rx_segment.ready = entry_open && !report_waiting && (!turn_command_q || !command_waiting);
+  assign conn_cmd.ready = entry_open && command_pick;
   assign command_waiting = conn_cmd.valid && reports_in_flight_q == '0;
   assign segment_take = rx_segment.valid && rx_segment.ready;
   assign command_take = conn_cmd.valid && conn_cmd.ready;
@@ -127,11 +129,13 @@ module cw_tcprx
 
   always_comb begin
     entry_item = '0;
-    if (report_take) begin
+    // Pick the item without the entry terms, because the pick steers the read
+    // index of a take within the cycle
+    if (report_waiting) begin
       entry_item.report = 1'b1;
       entry_item.segment.conn = report_head.conn;
       entry_item.segment.seq = report_head.deliver_ptr;
-    end else if (command_take) begin
+    end else if (conn_cmd.valid && command_pick) begin
       entry_item.command = 1'b1;
       entry_item.op = conn_cmd.data.op;
       entry_item.segment.conn = conn_cmd.data.conn;
@@ -651,7 +655,8 @@ module cw_tcprx
   );
 
 
-  assign busy = in_flight_q != '0 || issue_valid_q || request_valid_q || write_valid_q ||
+  // A take counts as busy, because its reads leave in the same cycle
+  assign busy = take || in_flight_q != '0 || issue_valid_q || request_valid_q || write_valid_q ||
       wait_count != '0 || rx_count != '0 || tx_count != '0 || cfg_count != '0 ||
       ack_count != '0 || event_count != '0 || drop_count != '0 || timer_count != '0 ||
       conn_event_count != '0 || side_count != '0 || deliver_busy || reassembly_busy || report_count != '0 ||
