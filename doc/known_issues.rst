@@ -171,10 +171,19 @@ Receive and transmit
   later extent of the same connection, queued before firmware stops it, is drained and delivered, so bytes
   behind the lost range can reach pdurx until the stop. A per-connection mark that drops the later extents
   is not built.
-- tcprx commits an in-order segment 8 cycles after it takes it (one issue cycle, two cycles of context
-  read, one through the response queue and four decision stages), not about 4. Overlapping the context
-  reads and decisions with the frame's arrival would need rxparse to send the descriptor before the
-  checksum verdict and tcprx to hold the commit for it, which is not built.
+- tcprx commits a lone in-order segment 6 cycles after it takes it (two cycles of context read, one
+  through the response queue and three decision stages), not about 4. Overlapping the context reads and
+  decisions with the frame's arrival would need rxparse to send the descriptor before the checksum
+  verdict and tcprx to hold the commit for it, which is not built. Joining a context response in the
+  cycle it arrives would put the response port, the history multiplexer and a 32-bit subtraction in one
+  cycle, which the unit run's input delay of 1,024 ps does not leave room for.
+- tcprx offers its context reads in the cycle of the take, and rxparse offers the segment descriptor
+  straight from the heads of its branch queues, so a path runs from rxparse's queue outputs through the
+  tcprx entry to the ctx request ports in one cycle. Each unit meets its own port budget, but the path has
+  not been timed in a whole-design synthesis.
+- rxparse and tcprx are still over the 60,000 cells that one layout run can route at reduced size (see
+  the synthesis chapter). The largest flop groups left in tcprx are the write-back history (1,900 flops),
+  the block network (1,522), the expander (1,234) and the drain (1,039).
 - pdurx still waits for task's header answer before it ends a Command PDU without data (9 cycles in
   ``top/perf``), because ``pdu_end`` carries the task index that only the answer gives. Removing the wait
   needs task to find the provisional entry of an end by its connection.

@@ -379,7 +379,73 @@ width, so rxparse and tcprx map to nearly as many cells as at full size, and bot
 falls from 43,966 to 23,483 cells. The largest flop groups of rxparse at reduced size are the connection
 table and its key queue (4,335 flops), the option parser (2,571), the record queue (2,352) and the segment
 queue (1,218). Those of tcprx are the decide stages (5,150, and 946 more in their SACK blocks) and the
-receive, wait and ACK queues (2,052, 1,836 and 1,652). Neither unit was cut in this version.
+receive, wait and ACK queues (2,052, 1,836 and 1,652).
+
+Receive path cuts
+~~~~~~~~~~~~~~~~~
+
+rxparse and tcprx were then cut and run again with ``make synth-units SIZE=reduced UNITS="rxparse tcprx"
+SYNTH_PARALLEL=1``, at a load average between 25 and 36. The first rxparse row is the same target on the
+RTL before the cuts. The first tcprx row is the figure above, on earlier RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit and RTL
+     - Cells
+     - Area (um2)
+     - Flops
+     - RAM macros
+     - Setup WC (ps)
+     - Hold BC (ps)
+   * - ``rxparse`` before
+     - 114,890
+     - 28,909
+     - 17,564
+     - 25
+     - +207.7
+     - -1.3 (440 failing)
+   * - ``rxparse`` first cut
+     - 72,716
+     - 24,152
+     - 10,530
+     - 37
+     - +194.9
+     - -1.4 (742 failing)
+   * - ``tcprx`` before
+     - 114,768
+     - 17,035
+     - 19,213
+     - 4
+     - +25.7
+     - +2.0
+   * - ``tcprx`` cut
+     - 90,227
+     - 17,449
+     - 12,273
+     - 43
+     - -18.1 (9 failing)
+     - -22.8 (905 failing)
+
+The first rxparse cut moves the connection table (3,120 flops) into two fakeram macros, keeps the key queue
+and the segment queue in register file macros, drops the read hold of every FIFO RAM, reads the table set
+straight from the key stage, hashes a table command's key as its configuration returns, and walks the
+options without a successor table for every position. The second cut, whose run had not finished when
+this was written, gives the firmware frame reader one lane multiplexer and two words of buffer, keeps one
+output word past the record queue's RAM and offers the segment descriptor from the heads of the branch
+queues without a register.
+
+tcprx keeps the segment fields that only the ACK fields carry (window, TSecr and SACK blocks) in a queue
+beside the pipeline, commits from the third decision stage, keeps the whole context in a register file
+from the join to the commit, lets the request register point into the write-back history and keeps the
+item, response, side and ACK queues in register file macros. The 9 failing setup endpoints are
+``tcp_rx.req_index``, ``tcp_tx.req_index`` and ``conn_cfg.req_index``, each reached from
+``cfg.init_done`` through the entry terms in 1,554 ps against 1,536 ps. The entry item is now picked
+without those terms, which has not been synthesized. The hold failures are input ports that reach a
+macro's write data or an output port that a history flop drives through a multiplexer, with the 20 ps
+minimum input delay. They are left to the hold repair of layout.
+
+Both units are still over 60,000 cells. Neither has been run at full size after the cuts.
 
 Whole design
 ~~~~~~~~~~~~

@@ -73,8 +73,9 @@ or configuration port holds frames in the record queue. A frame that finds the r
 frames open, when its record is due is dropped with ``DROP_STORE_FULL`` at its end.
 
 For a Command PDU that ends its segment, the lookup and the option walk finish before the last beat, so the
-descriptor reaches tcprx six cycles after the MAC beat that carries the frame's last byte: four stages to
-the end stage, one through the verdict queue and one into the descriptor register.
+descriptor reaches tcprx five cycles after the MAC beat that carries the frame's last byte: four stages to
+the end stage and one through the verdict queue. The descriptor is offered straight from the heads of the
+branch queues, which hold until tcprx takes it.
 
 A frame of 64 bytes takes 8 beats, and every stage after the MAC stage takes a new frame each cycle or, for the
 option walker, within the frame's own length. Back-to-back 64-byte frames therefore run at line rate, which the
@@ -129,9 +130,9 @@ to firmware.
 TCP options
 ^^^^^^^^^^^
 
-The option walker reads the options as they were captured, up to 40 bytes. It first marks every position that is
-not a NOP and links each option to the next option start, then follows the chain two options a cycle. EOL ends
-the walk. A timestamp option (kind 8, length 10) and a SACK option (kind 5, length 10, 18, 26 or 34) are taken
+The option walker reads the options as they were captured, up to 40 bytes. In the cycle it takes a record it
+marks every position that is not a NOP and finds each option's end, then follows the chain two options a cycle,
+looking up the successor of only the two options it visits. EOL ends the walk. A timestamp option (kind 8, length 10) and a SACK option (kind 5, length 10, 18, 26 or 34) are taken
 the first time they appear. Every other option, MSS, window scale and SACK-permitted included, is skipped by its
 length. A SACK option of any other length is also skipped. The segment descriptor carries ``ts_present``,
 ``ts_val``, ``ts_ecr``, ``sack_count`` and the blocks in the order they appear, with unused blocks zero.
@@ -139,7 +140,8 @@ length. A SACK option of any other length is also skipped. The segment descripto
 Connection lookup
 ^^^^^^^^^^^^^^^^^
 
-The table has 64 sets of 4 ways in a ``cw_sram_1p``. Each way holds a valid bit, an 8-bit fingerprint and a
+The table has 64 sets of 4 ways in a ``cw_sram_1p``, which is built from macros although it is below the
+flop limit. Each way holds a valid bit, an 8-bit fingerprint and a
 connection index. The hash is CRC-16 with polynomial 0x1021 and seed 0xFFFF over the 36 bytes remote address,
 local address, remote port and local port, most significant bit first. Addresses are 16 bytes, and an IPv4
 address is zero-extended from its 4 bytes. The set is CRC bits 5 to 0, and the fingerprint is CRC bits 15 to 8.
@@ -185,9 +187,10 @@ end. Frames leave the store strictly in id order: the oldest frame is freed once
 the order of the releases. tcprx releases every frame it received a descriptor for. rxparse itself releases
 dropped frames at their drop and firmware frames once their last beat has been sent or discarded.
 
-The two readers (tcprx payload and firmware frames) share the port cycles that writes leave free, in turn. A
-reader keeps up to four words and returns 8 bytes a cycle from any byte address, with ``keep`` all ones except
-on the last beat. ``fs_read_req`` is taken only while the previous request's words have all been fetched, and its
+The two readers (tcprx payload and firmware frames) share the port cycles that writes leave free, in turn. The
+payload reader keeps up to four words and returns 8 bytes a cycle from any byte address, with ``keep`` all ones
+except on the last beat. The firmware reader starts every frame on a word, so it keeps two words and picks one
+8-byte lane of the head word. ``fs_read_req`` is taken only while the previous request's words have all been fetched, and its
 ``len`` must be at least 1.
 
 Firmware frames
@@ -214,5 +217,5 @@ Not built yet
 
 * No statistics counter of received frames is kept here. Firmware counts the drop messages.
 * Destination MAC filtering is left to the MAC.
-* Timing has been estimated stage by stage but not yet confirmed by synthesis. The option walker's chain step
-  (two 41-to-1 lookups a cycle) and the end stage's checksum fold are the longest paths.
+* The option walker's chain step looks up four 41-to-1 multiplexers in a row. ``make synth-units`` at reduced
+  size met setup with the walker in place, and its worst path was elsewhere.

@@ -21,12 +21,27 @@ reports from the unit's own drain enter one pipeline and are handled in the
 order they are taken. A waiting report is taken first. Each item reads three
 context entries of its connection: the receive context (owner port), the send
 context (for ``snd_max`` and ``last_ack_sent``) and the connection
-configuration. All three reads are offered in the cycle after the item is
-taken. A write-back waits in the receive port's request register and goes
-ahead of any read, and a read is offered only while that register is empty,
-so no read ever passes a queued write-back. The item then passes four decision stages, with every 32-bit
-sequence compare in a stage of its own, and commits: the new receive context
-is written back and every message of the item is queued in the same cycle.
+configuration. All three reads are offered in the cycle the item is taken,
+and a read that ctx does not take at once stays offered from the issue stage.
+A write-back waits in the receive port's request register and goes ahead of
+any read, and a read is offered only while no write-back waits, so no read
+ever passes a queued write-back. The item then passes three decision stages,
+with every 32-bit sequence compare in a stage of its own, and commits from the
+third: the new receive context is written back and every message of the item
+is queued in the same cycle.
+
+A lone in-order segment therefore commits 6 cycles after its take: two cycles
+of context read, one through the response queue and three decision stages.
+The ``rate`` run reports this figure.
+
+The fields that only the ACK fields carry (window, TSecr and the SACK blocks)
+do not pass through the decision stages. They wait in a queue from the take
+and rejoin the segment at its commit. The waiting items, the context responses,
+these fields and the ACK fields queue sit in register file macros, although
+each is below the flop limit of the RAM wrapper. The request register holds
+no copy of its write-back. It points at the newest or the second newest entry
+of the write-back history, because no third item can commit while a
+write-back waits.
 
 At most four items are in flight from entry to commit. An item waits at the
 join before the decision stages while an older item of the same connection is
@@ -37,12 +52,13 @@ newest matching entry replaces the read data. Four entries cover every
 write-back that a read can miss, because a read waits behind at most one
 queued write-back and three older items in flight.
 
-The entry ports take one item every second cycle, and items of different
-connections follow each other without a stall. The interlock holds a segment
-until the older segment of its connection has committed. The out-of-order
-block network (``cw_tcprx_blocks``) runs alongside the first three decision
-stages, so the out-of-order path adds no stage. The measured intervals are in
-the Verification section.
+The entry ports take an item every cycle while ctx takes the reads at once,
+and every second cycle otherwise. Items of different connections follow each
+other without a stall. The interlock holds a segment until the older segment
+of its connection has committed. The out-of-order block network
+(``cw_tcprx_blocks``) runs alongside the three decision stages, so the
+out-of-order path adds no stage. The measured intervals are in the
+Verification section.
 
 .. list-table::
    :header-rows: 1
