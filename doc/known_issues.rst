@@ -115,8 +115,8 @@ Targets
      - one 64-byte frame every 8 cycles in rxparse, one segment every 8 cycles in tcprx, no idle cycle at a
        pdurx context switch
      - met. rxparse takes 512 back-to-back 64-byte frames in 4,096 cycles with no cycle refused and no drop
-       (``make test``, run ``multi/rx_line_rate``). tcprx takes a segment every 4.21 cycles over 8
-       connections and every 4.94 cycles on one, in order and out of order (run ``tcprx/rate``). No input
+       (``make test``, run ``multi/rx_line_rate``). tcprx takes a segment every 3.94 cycles over 8
+       connections and every 3.95 cycles on one, in order and out of order (run ``tcprx/rate``). No input
        cycle is lost at a pdurx context switch (runs ``pdurx/switch`` and ``pdurx/switch_seed7``), and other
        connections' chunks flow while a header waits for task (runs ``pdurx/overlap``,
        ``pdurx/overlap_seed9``)
@@ -171,8 +171,10 @@ Receive and transmit
   later extent of the same connection, queued before firmware stops it, is drained and delivered, so bytes
   behind the lost range can reach pdurx until the stop. A per-connection mark that drops the later extents
   is not built.
-- tcprx commits a lone in-order segment 6 cycles after it takes it (two cycles of context read, one
-  through the response queue and three decision stages), not about 4. Overlapping the context reads and
+- tcprx commits a lone in-order segment 8 cycles after it takes it in the unit testbench (``make test``,
+  run ``tcprx/rate``, whose context model answers two cycles after a read), not about 4. The reads now
+  leave in the cycle of the take and the decision has three stages, but the same measurement was not made
+  on the RTL before. Overlapping the context reads and
   decisions with the frame's arrival would need rxparse to send the descriptor before the checksum
   verdict and tcprx to hold the commit for it, which is not built. Joining a context response in the
   cycle it arrives would put the response port, the history multiplexer and a 32-bit subtraction in one

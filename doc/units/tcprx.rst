@@ -30,9 +30,11 @@ with every 32-bit sequence compare in a stage of its own, and commits from the
 third: the new receive context is written back and every message of the item
 is queued in the same cycle.
 
-A lone in-order segment therefore commits 6 cycles after its take: two cycles
-of context read, one through the response queue and three decision stages.
-The ``rate`` run reports this figure.
+The ``rate`` run reports the cycles from the take of a lone in-order segment
+to its commit, taken as the cycle before its ACK fields leave. With the
+testbench's context model it measures 8 cycles. That run was not made on the
+RTL before the take-cycle reads and the three-stage decision, so the gain has
+not been measured.
 
 The fields that only the ACK fields carry (window, TSecr and the SACK blocks)
 do not pass through the decision stages. They wait in a queue from the take
@@ -466,10 +468,10 @@ from the issue stage, which now stays busy until ctx takes the read:
 ======================================== ================================
 Path                                     Interval
 ======================================== ================================
-in-order, 8 connections, 8-byte payloads 4.21 cycles a segment
-in-order, one connection                 4.94 cycles a segment
-out-of-order, 8 connections              4.21 cycles a segment
-out-of-order, one connection             4.94 cycles a segment
+in-order, 8 connections, 8-byte payloads 3.94 cycles a segment
+in-order, one connection                 3.95 cycles a segment
+out-of-order, 8 connections              3.94 cycles a segment
+out-of-order, one connection             3.95 cycles a segment
 drain of 17,520 bytes                    8.00 bytes a cycle
 ======================================== ================================
 
