@@ -183,8 +183,9 @@ Receive and transmit
   straight from the heads of its branch queues, so a path runs from rxparse's queue outputs through the
   tcprx entry to the ctx request ports in one cycle. Each unit meets its own port budget, but the path has
   not been timed in a whole-design synthesis.
-- rxparse and tcprx are still over the 60,000 cells that one layout run can route at reduced size (see
-  the synthesis chapter). The largest flop groups left in tcprx are the write-back history (1,900 flops),
+- rxparse (64,463 cells) and tcprx (90,227 cells) are still over the 60,000 cells that one layout run can
+  route at reduced size (``make synth-units SIZE=reduced``). tcprx misses setup at WC by 18.1 ps on the
+  three read index outputs in that run, a path that has since been shortened but not synthesized again. The largest flop groups left in tcprx are the write-back history (1,900 flops),
   the block network (1,522), the expander (1,234) and the drain (1,039).
 - pdurx still waits for task's header answer before it ends a Command PDU without data (9 cycles in
   ``top/perf``), because ``pdu_end`` carries the task index that only the answer gives. Removing the wait

@@ -412,6 +412,13 @@ RTL before the cuts. The first tcprx row is the figure above, on earlier RTL.
      - 37
      - +194.9
      - -1.4 (742 failing)
+   * - ``rxparse`` second cut
+     - 64,463
+     - 22,960
+     - 8,794
+     - 37
+     - +468.0
+     - -1.6 (879 failing)
    * - ``tcprx`` before
      - 114,768
      - 17,035
@@ -430,10 +437,10 @@ RTL before the cuts. The first tcprx row is the figure above, on earlier RTL.
 The first rxparse cut moves the connection table (3,120 flops) into two fakeram macros, keeps the key queue
 and the segment queue in register file macros, drops the read hold of every FIFO RAM, reads the table set
 straight from the key stage, hashes a table command's key as its configuration returns, and walks the
-options without a successor table for every position. The second cut, whose run had not finished when
-this was written, gives the firmware frame reader one lane multiplexer and two words of buffer, keeps one
-output word past the record queue's RAM and offers the segment descriptor from the heads of the branch
-queues without a register.
+options without a successor table for every position. The second cut (``make synth-units SIZE=reduced
+UNITS=rxparse SYNTH_PARALLEL=1``) gives the firmware frame reader one lane multiplexer and two words of
+buffer, keeps one output word past the record queue's RAM and offers the segment descriptor from the heads
+of the branch queues without a register.
 
 tcprx keeps the segment fields that only the ACK fields carry (window, TSecr and SACK blocks) in a queue
 beside the pipeline, commits from the third decision stage, keeps the whole context in a register file
@@ -445,7 +452,8 @@ without those terms, which has not been synthesized. The hold failures are input
 macro's write data or an output port that a history flop drives through a multiplexer, with the 20 ps
 minimum input delay. They are left to the hold repair of layout.
 
-Both units are still over 60,000 cells. Neither has been run at full size after the cuts.
+Both units are still over 60,000 cells, rxparse by 4,463 and tcprx by 30,227. tcprx had one synthesis run
+after its cuts, not two. Neither unit has been run at full size after the cuts.
 
 Whole design
 ~~~~~~~~~~~~
