@@ -6,8 +6,10 @@ package cw_tcprx_pkg;
   // Receive context with the delayed-ACK deadline carved from the reserved bits.
   // Keep the layout bit for bit equal to tcp_rx_ctx_t until the shared package
   // carries delack_deadline itself.
+  localparam int unsigned RxCtxFieldBits = 443 + 32;
+
   typedef struct packed {
-    logic [TcpRxCtxWidth-443-32-1:0] reserved;
+    logic [TcpRxCtxWidth-RxCtxFieldBits-1:0] reserved;
     time_us_t delack_deadline;
     tcp_state_e state;
     seq_t rcv_nxt;
@@ -23,6 +25,16 @@ package cw_tcprx_pkg;
     logic drain_active;
     logic [15:0] frames_accepted;
   } rx_ctx_t;
+
+  // Receive context fields that the decision stages read before the commit
+  typedef struct packed {
+    tcp_state_e  state;
+    seq_t        rcv_nxt;
+    logic [2:0]  ooo_count;
+    logic [1:0]  unacked_segments;
+    logic        delack_armed;
+    logic        drain_active;
+  } ctx_flags_t;
 
   // Fields of the send context that tcprx reads
   typedef struct packed {
@@ -40,13 +52,35 @@ package cw_tcprx_pkg;
     logic        sack_enabled;
   } cfg_view_t;
 
+  // Segment fields that the decision stages read
+  typedef struct packed {
+    conn_t       conn;
+    seq_t        seq;
+    seq_t        ack;
+    tcp_flags_t  flags;
+    logic        ts_present;
+    logic [31:0] ts_val;
+    fs_addr_t    payload_addr;
+    frame_len_t  payload_len;
+    logic [8:0]  frame_id;
+  } segment_view_t;
+
+  // Segment fields that only the ACK fields carry. They wait beside the
+  // pipeline and rejoin the item at its commit.
+  typedef struct packed {
+    logic [15:0]                  window;
+    logic [31:0]                  ts_ecr;
+    logic [2:0]                   sack_count;
+    sack_block_t [SackBlocks-1:0] sack;
+  } ack_side_t;
+
   // One unit of work: a segment, a connection command or a drain report. A
   // report carries the new delivery pointer in segment.seq.
   typedef struct packed {
-    logic        command;
-    logic        report;
-    conn_op_e    op;
-    rx_segment_t segment;
+    logic          command;
+    logic          report;
+    conn_op_e      op;
+    segment_view_t segment;
   } item_t;
 
   // Byte ranges of one segment that go to the frame store reader
@@ -150,6 +184,7 @@ package cw_tcprx_pkg;
     logic         send_extent;
     extent_t      extent;
     logic         needs_quiet;
+    logic         command;
     logic         report;
   } result_t;
 
