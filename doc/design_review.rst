@@ -213,8 +213,7 @@ reviewed in the same way. The rows below follow from it, and the specification a
      - Login data goes to a login slot of the connection outside the pool. Task Management requests have no
        data segment, so they take no entry and reach firmware in the exception record.
      - error recovery run ``erl/reassign_full``: 16 sessions of quota 16, one at ERL 2 with 16 READs held by
-       the backend and 15 idle with open windows, then the drop, reinstatement and reassignment of every READ,
-       which fails while requests use four control slots per connection (a known issue)
+       the backend and 15 idle with open windows, then the drop, reinstatement and reassignment of every READ
    * - 24
      - A header waits in mid-chunk of a 9000-byte segment. The rest of the chunk is already acknowledged and
        cannot be fetched again, so the frame store or the reassembly area would be overrun.
