@@ -21,25 +21,6 @@ the expected result and what was seen for most of them.
      - An immediate ping still takes a free entry and is echoed from its task buffer, because the ping
        area is not built. The second of two pings with data is therefore answered, where the run expects
        a Reject with reason 0x06 while the first one's echo holds the ping area.
-   * - ``erl/random_erl2``
-     - The scoreboard expects StatSN 2697262430 in a Data-In of ITT 0x21 that carries 2697262431. The
-       SCSI Response of ITT 0x1e before it was dropped by the initiator model's loss impairment, and
-       the reference model is told of a PDU only when the initiator model delivers it, which is the
-       fault of ``erl/random_erl1``. The run used to stop earlier, because a Data-In replay of more
-       than one PDU sent only its first PDU and skipped the rest, a pdutx fault that dates from the
-       first Data SNACK replay. It is fixed, and the Data SNACK for DataSN 0 and 1 of ITT 0x15 now
-       brings both PDUs. Why the run passed before the merge was not looked into.
-   * - ``top/retransmission_limit``
-     - With ``RegRetxLimit`` 2 the block sends a RST and ``EVT_RETX_LIMIT`` at the second RTO expiry, after
-       one retransmission. The interface document counts the register in retransmissions of one segment,
-       so the run expects two. The tcptx unit document counts RTO expiries instead, so the two documents
-       disagree.
-   * - ``loss/holes``
-     - Every ACK of the block that carries three SACK blocks next to the timestamp option has a bad TCP
-       checksum, while its ACKs with up to two blocks are good. The initiator drops them, so the WRITE
-       through five holes cannot complete. This was seen in the run's first version, which stalled until
-       its time-out. The run now checks the checksum of every frame of the block after each phase, and
-       this version has not run yet.
    * - ``loss/t2i_mix_long``
      - tcptx resends 831324..831376 (the 52-byte segment it has just sent) after the sender check has left
        loss recovery, and the check takes it as a spurious retransmission. A probe of the context pipeline
@@ -60,10 +41,11 @@ Targets
      - State
    * - command to backend
      - at most 80 cycles
-     - met: 74 to 76 cycles over 64 READs on four connections, each Command PDU ending its segment
+     - met: 71 to 73 cycles over 64 READs on four connections, each Command PDU ending its segment
        (``make test``, run ``top/perf``). A Command PDU in mid-segment, with a second Command PDU
-       behind it in its segment, takes 82 cycles, which the specification does not bound. A probe run of the
-       scenario (``+probe``) put the cycles of a command that ends its segment at: 6 in rxparse (4 to the checksum
+       behind it in its segment, takes 79 cycles, which the specification does not bound. A probe run of the
+       scenario (``+probe``) on the version before the descriptor of rxparse left its queues directly put
+       the cycles of a command that ends its segment at: 6 in rxparse (4 to the checksum
        verdict, 2 to the descriptor), 9 in tcprx up to the frame store read (8 to the commit), 16 from the
        read to the header request to task (7 beats of a 52-byte PDU and the header digest), 9 waiting for
        task's header answer, 5 to the PDU end, 7 in task to the submission request and 24 in dma (2 to the
@@ -74,13 +56,13 @@ Targets
        write starts, and the early payload fetch is in use
    * - READ throughput
      - 23 Gb/s with 64 KiB commands over 8 connections, 9000-byte frames, both digests
-     - met: 25.14 Gb/s (``make test``, run ``multi/throughput_read``)
+     - met: 24.79 Gb/s (``make test``, run ``multi/throughput_read``)
    * - WRITE throughput
      - the same
      - met: 24.50 Gb/s (``make test``, run ``multi/throughput_write``)
    * - command rate
      - 600,000 4 KiB READs a second over 64 connections at depth 4, 1500-byte frames, backend 80 us
-     - met: 694,010 a second over a 300,000-cycle window, with no frame dropped (``make test``, run
+     - met: 690,104 a second over a 300,000-cycle window, with no frame dropped (``make test``, run
        ``multi/command_rate``)
    * - power
      - 64 idle connections at no more than 10% of the READ throughput case

@@ -344,6 +344,12 @@ class cw_top_scoreboard extends cw_tb_iscsi_observer;
     endcase
   endfunction
 
+  // A status first carried by a Data-In comes again in a SCSI Response of the same task after an
+  // R-Data SNACK (RFC 7143, section 11.16.3)
+  static function bit status_moved(bit [37:0] first, cw_tb_iscsi_pdu pdu);
+    return first[37:32] == ISCSI_DATA_IN && pdu.opcode() == ISCSI_SCSI_RSP && first[31:0] == pdu.itt();
+  endfunction
+
   // StatSN in wire order, before the initiator loses or holds a PDU. A new status takes the next
   // number and every other PDU carries it. A status sent again keeps its number, which must be one
   // sent before for the same opcode and ITT. A Data-In without status or an R2T sent again after a
@@ -364,7 +370,7 @@ class cw_top_scoreboard extends cw_tb_iscsi_observer;
       if (!conn.status_sent.exists(number))
         fail($sformatf("%s: StatSN %0d sent again but never sent before: %s", conn.name, number,
                        pdu.summary()));
-      else if (conn.status_sent[number] != identity)
+      else if (conn.status_sent[number] != identity && !status_moved(conn.status_sent[number], pdu))
         fail($sformatf("%s: StatSN %0d sent again for opcode 0x%02x ITT 0x%08x: %s", conn.name,
                        number, conn.status_sent[number][37:32], conn.status_sent[number][31:0],
                        pdu.summary()));

@@ -27,6 +27,12 @@ module tb_tcptx_recovery;
   logic     [31:0] pipe_outstanding;
   logic            pipe_board_empty;
 
+  // Keepalive times are not checked here
+  // verilator lint_off UNUSEDSIGNAL
+  logic     [31:0] keepalive_idle_us;
+  logic     [31:0] keepalive_interval_us;
+  // verilator lint_on UNUSEDSIGNAL
+
   always #5 clk = !clk;
 
   cw_tcptx_ackproc dut (
@@ -41,6 +47,8 @@ module tb_tcptx_recovery;
       .pipe_valid(pipe_in_valid),
       .pipe_in   (pipe_in),
       .early     (early),
+      .keepalive_idle_us(keepalive_idle_us),
+      .keepalive_interval_us(keepalive_interval_us),
       .settled_valid(settled_valid),
       .settled   (settled)
   );

@@ -84,6 +84,7 @@ task automatic scenario_tcp_limits();
   env.read_check(link, 64'h100, 16);
   env.allowed_events[$sformatf("%0d:%s", link.index, expected.name())] = 1;
   env.pcap_options.push_back($sformatf("--allow-reset %0d", link.port));
+  if (limit == "keepalive") env.pcap_options.push_back("--allow tcp.analysis.keep_alive");
 
   // Silence the initiator: every frame it sends from now on is lost
   if (limit == "retransmission") begin

@@ -78,13 +78,13 @@ every target.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| READ throughput, 64 KiB commands, 8 connections, 9000-byte frames, both digests | at least 23 Gb/s | 25.14 Gb/s | `make test`, run `multi/throughput_read` |
+| READ throughput, 64 KiB commands, 8 connections, 9000-byte frames, both digests | at least 23 Gb/s | 24.79 Gb/s | `make test`, run `multi/throughput_read` |
 | WRITE throughput, same setup | at least 23 Gb/s | 24.50 Gb/s | `make test`, run `multi/throughput_write` |
-| 4 KiB READs over 64 connections at depth 4, 1500-byte frames, backend 80 us | at least 600,000 a second | 694,010 a second, no frame dropped | `make test`, run `multi/command_rate` |
-| last Command PDU byte to backend doorbell | at most 80 cycles | 74 to 76 cycles over 64 commands ending their segments, 82 with a second Command PDU behind it in its segment | `make test`, run `top/perf` |
+| 4 KiB READs over 64 connections at depth 4, 1500-byte frames, backend 80 us | at least 600,000 a second | 690,104 a second, no frame dropped | `make test`, run `multi/command_rate` |
+| last Command PDU byte to backend doorbell | at most 80 cycles | 71 to 73 cycles over 64 commands ending their segments, 79 with a second Command PDU behind it in its segment | `make test`, run `top/perf` |
 | completion doorbell to first Data-In byte | at most 120 cycles | at most 115 cycles | `make test`, run `top/perf` |
 | rxparse, 64-byte frames | one every 8 cycles | 512 frames in 4,096 cycles, none refused or dropped | `make test`, run `multi/rx_line_rate` |
-| tcprx, one segment | at most 8 cycles | 4.21 cycles over 8 connections, 4.94 on one, in order and out of order | `make test`, run `tcprx/rate` |
+| tcprx, one segment | at most 8 cycles | 3.94 cycles over 8 connections, 3.95 on one, in order and out of order | `make test`, run `tcprx/rate` |
 | pdurx, context switch | no lost cycle | none lost, and other connections flow while a header waits for task | `make test`, runs `pdurx/switch`, `pdurx/switch_seed7`, `pdurx/overlap` |
 | worst setup slack at WC, 2.56 ns | at least 0 | task +65.7 ps and tcprx +51.3 ps as units on this version's RTL; the whole design of the previous version's RTL -222.9 ps on 10 endpoints in tcptx (missed); other units not measured on this version's RTL | `make synth UNIT=<unit>`, `make synth` |
 | line and branch coverage of every unit | at least 90% each | every unit met (whole RTL 97.0% of line and 96.4% of branch points); 15 of 68 cover points have no hit, each listed with its reason | `make coverage` |
