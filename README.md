@@ -87,7 +87,7 @@ every target.
 | tcprx, one segment | at most 8 cycles | 3.94 cycles over 8 connections, 3.95 on one, in order and out of order | `make test`, run `tcprx/rate` |
 | pdurx, context switch | no lost cycle | none lost, and other connections flow while a header waits for task | `make test`, runs `pdurx/switch`, `pdurx/switch_seed7`, `pdurx/overlap` |
 | worst setup slack at WC, 2.56 ns | at least 0 | task +65.7 ps and tcprx +51.3 ps as units on this version's RTL; the whole design of the previous version's RTL -222.9 ps on 10 endpoints in tcptx (missed); other units not measured on this version's RTL | `make synth UNIT=<unit>`, `make synth` |
-| line and branch coverage of every unit | at least 90% each | every unit met (whole RTL 97.0% of line and 96.4% of branch points); 15 of 68 cover points have no hit, each listed with its reason | `make coverage` |
+| line and branch coverage of every unit | at least 90% each | every unit met (whole RTL 97.7% of line and 96.8% of branch points); 8 of 69 cover points have no hit, each listed with its reason | `make coverage` |
 | power, 64 idle connections against the READ throughput case | at most 10% | 49.4 mW against 67.2 mW, 73.5% (missed; 45.8 mW of leakage in both, mostly RAM macros), on the previous version's netlist | `make power` |
 | layout of every unit at reduced size | routed, no DRC, no negative slack | not reached | `make pnr` |
 
