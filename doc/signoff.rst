@@ -193,6 +193,12 @@ simulator on this machine. The target runs two checks and fails if either fails:
 ``NETLIST_RUN=<run>`` picks another run of ``dv/top/tests/top/runs``. The products are in
 ``build/netlist_sim/``.
 
+The testbench is compiled with the RTL packages it imports (``cw_pkg`` and ``cw_fw_pkg``) and the define
+``CW_NETLIST``. The netlist has no unit interfaces, so under that define the probe of ``top/perf``
+(``+probe``), which watches them, stops the run instead of compiling against them. The Icarus check uses
+the cell models as the flow ships them, whose flops and clock gates work in Icarus without timing checks
+(``-gspecify`` is not given).
+
 Results
 -------
 

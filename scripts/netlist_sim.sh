@@ -32,9 +32,11 @@ mkdir -p "$work"
   echo "$cell_models"
   cat dv/lib/macros/macros.f
 } >"$work/netlist.f"
+# Take only the RTL packages that the bench imports, because the model list
+# already names the testbench list
 {
   echo "rtl/pkg/cw_pkg.sv"
-  cat dv/top/cw_tb.f
+  echo "rtl/fw/cw_fw_pkg.sv"
   grep -v -E '^-f (rtl|dv/sva)/' dv/top/model/model.f
   echo "+incdir+dv/top/tests/top"
   echo "dv/top/tests/top/tb_top.sv"
@@ -42,8 +44,8 @@ mkdir -p "$work"
 
 # Run one READ and WRITE test on the netlist in Verilator, with the seed of make test
 echo "netlist-sim: building tb_top on the netlist with Verilator, log in $work/verilator_build.log"
-if verilator --binary --timing --x-assign unique --x-initial unique -j "$jobs" -Wno-fatal -Wno-lint \
-  -Wno-style -Wno-SPECIFYIGN -DCW_SIZE_REDUCED -f "$work/netlist.f" -f "$work/bench.f" \
+if verilator --binary --timing --assert --x-assign unique --x-initial unique -j "$jobs" -Wno-fatal -Wno-lint \
+  -Wno-style -Wno-SPECIFYIGN -DCW_SIZE_REDUCED -DCW_NETLIST -f "$work/netlist.f" -f "$work/bench.f" \
   --top-module tb_top -Mdir "$work/verilator" -o Vtb_top >"$work/verilator_build.log" 2>&1; then
   seed=$(python3 -c "import sys, zlib; print(zlib.crc32(sys.argv[1].encode()) % 0x7FFFFFFF + 1)" \
     "$run_line")

@@ -55,6 +55,10 @@ task automatic perf_probe();
   entry_issued = 0;
   entry_addr   = '0;
   entry_id     = '0;
+`ifdef CW_NETLIST
+  // Refuse the probe on a netlist, because the unit interfaces it watches are flattened there
+  $fatal(1, "top_perf: +probe needs the RTL, the netlist has no unit interfaces");
+`else
   forever begin
     @(posedge clk);
     if (bench.dut.rx_segment.valid && bench.dut.rx_segment.ready)
@@ -87,6 +91,7 @@ task automatic perf_probe();
       entry_issued = 1;
     end
   end
+`endif
 endtask
 
 // Print where the cycles of one command went
