@@ -84,7 +84,11 @@ Targets
        version's runs, 139,634 of 195,214 registers and all 11 clock gates annotated, every other pin
        propagated by OpenSTA). Leakage is 45.8 mW of both figures and the RAM macros take 46.8 mW of the
        idle case, so the ratio is set by the macro models' leakage and standby power, which clock gating
-       does not reach. Switching and internal power fall from 21.4 mW to 3.5 mW. No change was tried
+       does not reach. Switching and internal power fall from 21.4 mW to 3.5 mW. Every macro model of the
+       platform leaks a flat 128.9 uW, and the 350 macros of this version (``make synth``) leak 45.1 mW,
+       so no change of the logic can bring the idle case below 67 % of that READ case (chapter Layout,
+       power and netlist simulation, section Leakage of the RAM macros). No change of the logic was
+       tried
    * - clock
      - 390.625 MHz at the slow corner
      - met by task (+65.7 ps, ``make synth UNIT=task``) and by tcprx (+51.3 ps, ``make synth UNIT=tcprx``) on
@@ -102,15 +106,17 @@ Targets
    * - layout
      - every unit routed at reduced size, no router DRC violation, no negative setup or hold slack at WC and
        BC
-     - not reached. ``make pnr`` is built. erl at reduced size (9,907 cells) had no setup or hold violation
+     - not reached. ``make pnr`` is built. erl at reduced size (9,923 cells) had no setup or hold violation
        after clock tree synthesis and global routing, with the port delays measured from the unit's own
-       clock sinks, and timer (23,483 cells) reached +10.1 ps of hold after 1,161 hold buffers. Detailed
-       routing of both was still running when this version was written, so no unit has a DRC count or a
-       final slack (``make pnr``). No other unit has been laid out
+       clock sinks, and its global routing left no overflow on 10,447 nets. timer (23,483 cells, earlier
+       RTL) reached +10.1 ps of hold after 1,161 hold buffers. Detailed routing of erl was still running
+       when this version was written, so no unit has a DRC count or a final slack (``make pnr``). No other
+       unit has been laid out
    * - netlist simulation
      - one READ and WRITE test on the synthesized netlist, and every control output known after reset from X
-     - not run. ``make netlist-sim`` is built, but the reduced whole-design netlist that it reads has not been
-       made (``make synth SIZE=reduced``)
+     - not run. ``make netlist-sim`` is built and fails, because the reduced whole-design netlist that it
+       reads has not been made. The last ``make synth SIZE=reduced`` was ended by the kernel when the
+       machine ran out of memory
    * - receive rates
      - one 64-byte frame every 8 cycles in rxparse, one segment every 8 cycles in tcprx, no idle cycle at a
        pdurx context switch
@@ -444,6 +450,10 @@ Implementation
 - A change to a layout setting in ``syn/config.mk`` changes the setup stamp of ``syn/synth.sh``, so the next
   ``make pnr`` or ``make synth`` maps every unit again.
 - ``make netlist-sim`` simulates only the reduced netlist, and only one top-level run.
+- ``make netlist-sim`` has never run to its end, so neither check has been tried on a netlist, and the time
+  and memory of the Verilator build of the reduced netlist are not known. The bench is compiled with
+  ``CW_NETLIST``, under which the ``+probe`` option of ``top/perf`` stops the run, because the probe reads
+  unit interfaces that the netlist does not have.
 - In unit layout the port delays are measured from a clock sink of the unit once the clock tree exists
   (chapter Layout, power and netlist simulation, section Port delays after clock tree synthesis). The
   minimum and maximum delay of a port share one sink, so setup at the ports is optimistic and hold at the

@@ -160,6 +160,61 @@ unannotated, because the behavioural macro models drive unknown values when not 
 turns into random toggles. ``summary.txt`` gives, for each run, how many register outputs, clock gate
 outputs and input ports were annotated, the number of pins set, and the number left to propagation.
 
+Leakage of the RAM macros
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every RAM macro of the ASAP7 platform of the flow (``fakeram7_*``, ``fakeram_*`` and ``fakeregfile_*``)
+has the same ``cell_leakage_power`` of 128.9 uW in its library, whatever its size, and no pin that puts it
+into a retention or power-down state. The leakage of the macros is therefore fixed by their number, and
+neither clock gating nor any other change in the logic around them reduces it. The design of this version
+holds 350 macros (``make synth``, counted in the design that its first step writes):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Macros
+     - Macro leakage (mW)
+   * - tcptx
+     - 182
+     - 23.46
+   * - task
+     - 49
+     - 6.32
+   * - dma
+     - 36
+     - 4.64
+   * - rxparse
+     - 25
+     - 3.22
+   * - pdutx
+     - 17
+     - 2.19
+   * - ctx
+     - 15
+     - 1.93
+   * - timer
+     - 10
+     - 1.29
+   * - fw
+     - 8
+     - 1.03
+   * - pdurx, tcprx
+     - 4 each
+     - 0.52 each
+   * - erl
+     - 0
+     - 0
+   * - whole design
+     - 350
+     - 45.11
+
+The idle case can never take less than these 45.1 mW. Against the READ case of 67.2 mW measured by
+``make power`` on the previous version, the ratio cannot fall below 67 % even if every other idle watt
+were removed. With no other idle power at all and the 21.4 mW of internal and switching power that the READ case
+had, 10 % would need 18 macros or fewer. The 10 % target is therefore out of reach for any change of the
+logic while the per-connection, per-session and per-task state stays in these macros.
+
 Netlist simulation
 ------------------
 
@@ -202,9 +257,9 @@ the cell models as the flow ships them, whose flops and clock gates work in Icar
 Results
 -------
 
-The three targets were first run on the RTL of this version while a whole-design synthesis of the RTL
-before the reduced sizes were added, many simulations and other builds shared the machine, at a load average between 20 and 60 with the memory
-exhausted. ``make power`` has a result, on the netlist of the previous version's RTL. The other two have none yet.
+The three targets were run on the RTL of this version while a whole-design synthesis, many simulations
+and other builds shared the machine, at a load average between 20 and 60 with the memory exhausted.
+``make power`` has a result, on the netlist of the previous version's RTL. The other two have none yet.
 
 .. list-table::
    :header-rows: 1
@@ -225,7 +280,12 @@ exhausted. ``make power`` has a result, on the netlist of the previous version's
        has no DRC or final slack figures yet. The layout of timer (23,483 cells, 5,204.5 um2 at reduced
        size, ``make pnr PNR_UNITS=timer NUM_CORES=2``) inserted 1,161 hold buffers after clock tree
        synthesis, for 348 endpoints that failed by up to 121.7 ps, and met the 10 ps margin after the
-       repair. Its global routing had not finished. No unit has routing, DRC or final slack figures
+       repair. Its global routing had not finished. A fourth layout of erl, on later RTL (``make pnr
+       PNR_UNITS=erl NUM_CORES=2``, 9,923 cells after synthesis at reduced size), ran from synthesis. Its
+       clock tree (1,574 sinks, 93 buffers, 3 buffers deep) and the repair after global routing left no
+       setup and no hold violation with the 10 ps margin, and global routing routed 10,447 nets with no
+       overflow and no antenna violation. Detailed routing had not finished when this table was written.
+       No unit has routing, DRC or final slack figures
    * - ``make power``
      - missed. ``python3 scripts/power.py --build <folder> --reuse`` read the whole-design netlist of
        ``make synth`` on the previous version's RTL (1,147,635 cells) with the activity of the two runs on
@@ -235,10 +295,13 @@ exhausted. ``make power`` has a result, on the netlist of the previous version's
        (2.3, 1.2, 45.8), so the idle case is 73.5% of the READ case against a target of 10%. The RAM
        macros take 54.1 mW and 46.8 mW, and tcptx, with 189 macros, 36.7 mW and 25.2 mW. Switching and
        internal power of the idle case are a sixth of the READ case, so the ratio is set by the leakage
-       and standby power of the macro models, which clock gating does not reach
+       and standby power of the macro models, which clock gating does not reach. The power of this
+       version's netlist has not been measured, because its whole-design synthesis had not written a
+       netlist when this table was written, and the activity files of the earlier runs were not kept
    * - ``make netlist-sim``
-     - not run, because the reduced whole-design synthesis was stopped before it wrote a netlist, to free
-       memory for the other runs
+     - not run. The reduced whole-design synthesis (``make synth SIZE=reduced JOBS=2``) was ended by the
+       kernel when the machine ran out of memory, after 92 minutes and at a peak of 3.0 GB, before it wrote
+       a netlist. ``make netlist-sim`` then failed, because the netlist was missing
 
 The mapping of ``make power`` was checked on the full-size netlist of erl (``make synth UNIT=erl``) with
 the two activity files of the runs above. 2,166 of its 2,181 flops were found by name (the other 15 have
