@@ -72,7 +72,7 @@ Targets
        propagated by OpenSTA). Leakage is 45.8 mW of both figures and the RAM macros take 46.8 mW of the
        idle case, so the ratio is set by the macro models' leakage and standby power, which clock gating
        does not reach. Switching and internal power fall from 21.4 mW to 3.5 mW. Every macro model of the
-       platform leaks a flat 128.9 uW, and the 350 macros of this version (``make synth``) leak 45.1 mW,
+       platform leaks a flat 128.9 uW, and the 350 macros of the RTL at the start of this version (``make synth``) leak 45.1 mW,
        so no change of the logic can bring the idle case below 67 % of that READ case (chapter Layout,
        power and netlist simulation, section Leakage of the RAM macros). No change of the logic was
        tried

@@ -166,8 +166,10 @@ Leakage of the RAM macros
 Every RAM macro of the ASAP7 platform of the flow (``fakeram7_*``, ``fakeram_*`` and ``fakeregfile_*``)
 has the same ``cell_leakage_power`` of 128.9 uW in its library, whatever its size, and no pin that puts it
 into a retention or power-down state. The leakage of the macros is therefore fixed by their number, and
-neither clock gating nor any other change in the logic around them reduces it. The design of this version
-holds 350 macros (``make synth``, counted in the design that its first step writes):
+neither clock gating nor any other change in the logic around them reduces it. The RTL at the start of this
+version held 350 macros (``make synth``, counted in the design that its first step writes). The receive path
+cuts that came later move small queues and tables of rxparse and tcprx into macros (37 and 43 at reduced size,
+``make synth-units SIZE=reduced``), so the figure of the final RTL is higher:
 
 .. list-table::
    :header-rows: 1
