@@ -3,7 +3,8 @@
 module cw_sram_1r1w #(
     parameter int Depth = 64,
     parameter int Width = 64,
-    parameter bit Macro = 1'b0
+    parameter bit Macro = 1'b0,
+    parameter bit Hold = 1'b1
 ) (
     input  logic                     clk,
     input  logic                     write_enable,
@@ -30,7 +31,15 @@ module cw_sram_1r1w #(
     end
   end
 
-  assign read_data = Width'(kept_q);
+  // Without the hold, give the word only in the cycle after its read and zero otherwise, so a
+  // reader that takes it later sees the wrong data
+  logic read_pending_q;
+
+  always_ff @(posedge clk) begin
+    read_pending_q <= read_enable;
+  end
+
+  assign read_data = Hold || read_pending_q ? Width'(kept_q) : '0;
 
   logic unused;
   assign unused = ^{Macro, write_data[Width-1:KeptBits]};
