@@ -113,7 +113,8 @@ are left unconnected. Port-only stubs of every macro are in ``syn/macros/`` for 
 
 The wrapper registers the row of each read and selects that row's output in the next cycle. It also keeps the
 last read word in a register and returns it after a write or an idle cycle. This costs ``Width`` flops per
-array, but the wrapper never relies on a macro holding its output. For ``cw_sram_1r1w`` the wrapper relies on
+array, but the wrapper never relies on a macro holding its output. A reader that takes every word in the
+cycle after its read can set ``Hold = 0`` to leave the register out, as ``cw_fifo`` does. For ``cw_sram_1r1w`` the wrapper relies on
 the fakeregfile macro reading the old word when the same address is written on the same edge, which is how
 the macro is modelled in ``dv/lib/macros/``.
 
@@ -178,11 +179,14 @@ number of words held, and ``pop_valid`` is asserted exactly when ``count`` is no
      - ``$clog2(Depth+1)``
      - words held
 
-Up to ``Width * Depth`` of 4,096 bits the FIFO is a flop array. Above that the words are kept in a
-``cw_sram_1r1w`` of ``Depth`` words with a two-word output stage in flops. A push goes straight to the output
+Up to ``Width * Depth`` of 4,096 bits the FIFO is a flop array, unless ``Macro = 1`` asks for a RAM. Above
+that the words are kept in a ``cw_sram_1r1w`` of ``Depth`` words without its hold register, with an output
+stage of ``OutputDepth`` words in flops (two by default). The output stage takes each word in the cycle after
+its read, which the FIFO proof checks with a RAM model that gives the word only in that cycle. A push goes straight to the output
 stage while the RAM holds nothing older, and the RAM is read ahead whenever the output stage will have room for
-the returning word. The output stage therefore never runs dry while the RAM holds words, and the large FIFO
-behaves exactly like the small one at its ports.
+the returning word. With two words the output stage therefore never runs dry while the RAM holds words, and
+the large FIFO behaves exactly like the small one at its ports. With one word it can be popped at most every
+second cycle while the RAM holds words, which suits a queue that is never popped faster.
 
 CRC32C
 ------
