@@ -499,6 +499,68 @@ minimum input delay. They are left to the hold repair of layout.
 Both units are still over 60,000 cells, rxparse by 4,463 and tcprx by 30,227. tcprx had one synthesis run
 after its cuts, not two. Neither unit has been run at full size after the cuts.
 
+Other units at reduced size
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth-units SIZE=reduced UNITS="timer erl fw ctx dma pdurx task pdutx tcptx" SYNTH_PARALLEL=3`` was
+run on the final RTL of this version, beside a whole-design synthesis and a layout. The units below finished.
+ctx, task and tcptx were still running when this version was written, so they have no reduced-size figure.
+erl has grown from the 9,923 cells of the RTL that its layout run used, and the growth has not been
+broken down. pdurx and pdutx are over the 60,000 cells that one layout run can route.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Flops
+     - RAM macros
+     - Setup WC (ps)
+     - Hold BC (ps)
+   * - ``erl``
+     - 14,371
+     - 1,977
+     - 2,615
+     - 0
+     - +786.5
+     - +28.1
+   * - ``timer``
+     - 23,483
+     - 5,205
+     - 2,959
+     - 8
+     - +365.7
+     - +26.9
+   * - ``fw``
+     - 51,650
+     - 8,996
+     - 9,008
+     - 8
+     - +313.4
+     - +3.0
+   * - ``dma``
+     - 59,361
+     - 13,729
+     - 11,123
+     - 36
+     - +285.6
+     - -21.9
+   * - ``pdurx``
+     - 71,887
+     - 10,328
+     - 12,021
+     - 4
+     - +377.5
+     - +7.7
+   * - ``pdutx``
+     - 102,791
+     - 17,125
+     - 18,899
+     - 10
+     - +46.3
+     - +25.3
+
 Whole design
 ~~~~~~~~~~~~
 
