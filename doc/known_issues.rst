@@ -381,11 +381,10 @@ Implementation
   ``cw_pkg``, not by parameters of ``cw_toe``, because the message structs take their widths from the
   package sizes. One simulation or netlist holds exactly one size, and a reduced netlist can only be checked
   against testbenches built with the same define (``SIZE=reduced``).
-- At reduced size rxparse maps to 114,477 cells and tcprx to 114,768 (``make synth-units SIZE=reduced``), both
-  over the 60,000 cells a layout run can route, because the reduced sizes shrink only the per-connection,
-  per-session and per-task tables. Nothing was cut from them. timer maps to 23,483 cells. tcptx, ctx, pdurx,
-  task, pdutx, erl, dma and fw have no reduced-size figure, because the run was stopped under machine load
-  and Yosys of the tcptx run was ended by signal 9.
+- At reduced size (``make synth-units SIZE=reduced``) erl maps to 14,371 cells, timer to 23,483, fw to
+  51,650, dma to 59,361, pdurx to 71,887 and pdutx to 102,791, so pdurx and pdutx are over the 60,000 cells a
+  layout run can route as well as rxparse and tcprx (below), and nothing has been cut from pdurx or pdutx.
+  ctx, task and tcptx have no reduced-size figure on this version, because their runs had not finished.
 - Only ``top/rw_v4_plain`` and ``top/rw_v4_digests`` have been run at reduced size. Unit testbenches and other
   top-level runs may assume 64 connections, 32 sessions or 256 tasks.
 - A ``pdu_end`` that arrives while another engine source asks is queued and waits at least one cycle, where
