@@ -382,9 +382,11 @@ Implementation
   package sizes. One simulation or netlist holds exactly one size, and a reduced netlist can only be checked
   against testbenches built with the same define (``SIZE=reduced``).
 - At reduced size (``make synth-units SIZE=reduced``) erl maps to 14,371 cells, timer to 23,483, fw to
-  51,650, dma to 59,361, pdurx to 71,887 and pdutx to 102,791, so pdurx and pdutx are over the 60,000 cells a
-  layout run can route as well as rxparse and tcprx (below), and nothing has been cut from pdurx or pdutx.
-  ctx, task and tcptx have no reduced-size figure on this version, because their runs had not finished.
+  51,650, dma to 59,361, pdurx to 71,887, pdutx to 102,791, ctx to 149,212 and task to 151,868, so pdurx,
+  pdutx, ctx and task are over the 60,000 cells a layout run can route as well as rxparse and tcprx (below),
+  and nothing has been cut from them. task misses setup at WC by 152.5 ps in that run, from its configuration
+  port to ``record_base_q``. tcptx has no reduced-size figure on this version, because its run had not
+  finished.
 - Only ``top/rw_v4_plain`` and ``top/rw_v4_digests`` have been run at reduced size. Unit testbenches and other
   top-level runs may assume 64 connections, 32 sessions or 256 tasks.
 - A ``pdu_end`` that arrives while another engine source asks is queued and waits at least one cycle, where

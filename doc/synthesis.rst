@@ -504,9 +504,11 @@ Other units at reduced size
 
 ``make synth-units SIZE=reduced UNITS="timer erl fw ctx dma pdurx task pdutx tcptx" SYNTH_PARALLEL=3`` was
 run on the final RTL of this version, beside a whole-design synthesis and a layout. The units below finished.
-ctx, task and tcptx were still running when this version was written, so they have no reduced-size figure.
+tcptx was still running when this version was written, so it has no reduced-size figure. task misses setup at
+WC by 152.5 ps on 26 endpoints, from the configuration port (the task buffer base) through the address adder
+to ``record_base_q`` of the update stage, a path that the full-size runs of earlier RTL met.
 erl has grown from the 9,923 cells of the RTL that its layout run used, and the growth has not been
-broken down. pdurx and pdutx are over the 60,000 cells that one layout run can route.
+broken down. ctx, task, pdurx and pdutx are over the 60,000 cells that one layout run can route.
 
 .. list-table::
    :header-rows: 1
@@ -560,6 +562,20 @@ broken down. pdurx and pdutx are over the 60,000 cells that one layout run can r
      - 10
      - +46.3
      - +25.3
+   * - ``ctx``
+     - 149,212
+     - 32,534
+     - 25,773
+     - 8
+     - +168.6
+     - +12.9
+   * - ``task``
+     - 151,868
+     - 22,132
+     - 26,378
+     - 16
+     - -152.5 (26 failing)
+     - +13.7
 
 Whole design
 ~~~~~~~~~~~~
