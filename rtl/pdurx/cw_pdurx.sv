@@ -11,6 +11,7 @@ module cw_pdurx
     // verilator lint_off UNUSEDSIGNAL
            cw_cfg_if.sink      cfg,
     output logic               busy,
+    output logic [ConnCount-1:0] error_backlog,
            cw_msg_if.rx        rx_chunk,
            cw_msg_if.tx        hdr_req,
            cw_msg_if.rx        hdr_rsp,
@@ -450,5 +451,8 @@ module cw_pdurx
   assign busy = input_count != '0 || context_busy || parse_active || parse_waiting != '0 ||
       sub_valid || check_busy ||
       place_busy || rx_error.valid || command_valid_q || open_state_q != OPEN_IDLE;
+
+  // Placeholder until the backlog is built
+  assign error_backlog = '0;
 
 endmodule

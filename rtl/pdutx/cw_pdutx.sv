@@ -9,6 +9,7 @@ module cw_pdutx
            cw_cfg_if.sink      cfg,
     output logic               busy,
     output logic               fw_sent,
+    output logic [ConnCount-1:0] answer_backlog,
            cw_msg_if.rx        task_work,
            cw_msg_if.rx        erl_work,
            cw_msg_if.rx        fw_pdu,
@@ -327,5 +328,8 @@ module cw_pdutx
   assign busy = lists_busy || fwread_busy || context_busy || build_busy || slot_busy ||
       ack_busy || done_count != '0 || cmd_count != '0 || erl_count != '0;
 
+
+  // Placeholder until the backlog is built
+  assign answer_backlog = '0;
 
 endmodule

@@ -862,6 +862,9 @@ package cw_pkg;
   localparam int unsigned PingAreaOffset = 16384;
   localparam int unsigned PingAreaBytes = 16384;
 
+  // Queued ping echoes and Rejects of one connection that hold back its received bytes
+  localparam int unsigned AnswerHoldItems = 4;
+
   // Rejected header, erl to pdutx, one for every TXW_REJECT on the erl work queue
   typedef struct packed {
     conn_t               conn;

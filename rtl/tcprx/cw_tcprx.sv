@@ -6,6 +6,7 @@ module cw_tcprx
 (
     input  logic               clk,
     input  logic               rst_n,
+    input  logic [ConnCount-1:0] rx_hold,
            cw_cfg_if.sink      cfg,
            cw_level_if.rx      time_base,
     output logic               busy,
@@ -707,5 +708,9 @@ module cw_tcprx
       ack_count != '0 || event_count != '0 || drop_count != '0 || timer_count != '0 ||
       conn_event_count != '0 || side_count != '0 || deliver_busy || reassembly_busy || report_count != '0 ||
       reports_in_flight_q != '0;
+
+  // Placeholder until the hold is built
+  logic unused_hold;
+  assign unused_hold = ^rx_hold;
 
 endmodule

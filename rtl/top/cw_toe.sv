@@ -839,12 +839,20 @@ module cw_toe
       .conn_cfg        (conn_cfg_rxparse)
   );
 
+  // Connections whose answers are backed up, held back by their receive window
+  logic [ConnCount-1:0] answer_backlog;
+  logic [ConnCount-1:0] error_backlog;
+  logic [ConnCount-1:0] rx_hold;
+
+  assign rx_hold = answer_backlog | error_backlog;
+
   cw_tcprx u_tcprx (
       .clk         (unit_clk[UNIT_TCPRX]),
       .rst_n       (rst_n),
       .cfg         (cfg_bus),
       .time_base   (time_base),
       .busy        (unit_busy[UNIT_TCPRX]),
+      .rx_hold     (rx_hold),
       .rx_segment  (rx_segment),
       .fs_read_req (fs_read_req),
       .fs_read_data(fs_read_data),
@@ -950,6 +958,7 @@ module cw_toe
       .rst_n    (rst_n),
       .cfg      (cfg_bus),
       .busy     (unit_busy[UNIT_PDURX]),
+      .error_backlog(error_backlog),
       .rx_chunk (rx_chunk),
       .hdr_req  (hdr_req),
       .hdr_rsp  (hdr_rsp),
@@ -1000,6 +1009,7 @@ module cw_toe
       .cfg          (cfg_bus),
       .busy         (unit_busy[UNIT_PDUTX]),
       .fw_sent      (fw_pdu_sent),
+      .answer_backlog(answer_backlog),
       .task_work    (task_work),
       .erl_work     (erl_work),
       .fw_pdu       (fw_pdu),

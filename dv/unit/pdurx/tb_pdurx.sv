@@ -126,6 +126,7 @@ module tb_pdurx;
       .rst_n      (rst_n),
       .cfg        (cfg_bus),
       .busy       (busy),
+      .error_backlog(),
       .rx_chunk   (rx_chunk),
       .hdr_req    (hdr_req),
       .hdr_rsp    (hdr_rsp),

@@ -126,9 +126,12 @@ module tb_tcprx;
       .rst_n(rst_n)
   );
 
+  logic [ConnCount-1:0] rx_hold = '0;
+
   cw_tcprx dut (
       .clk         (clk),
       .rst_n       (rst_n),
+      .rx_hold(rx_hold),
       .cfg         (cfg),
       .time_base   (time_base),
       .busy        (busy),
