@@ -49,6 +49,17 @@ module cw_tcprx
   // --------------------------------------------------------------------------
   // Entry: segments, connection commands and drain reports share the pipeline
   // --------------------------------------------------------------------------
+  logic [ConnCount-1:0] rx_hold_q;
+
+  // Register the receive hold
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rx_hold_q <= '0;
+    end else begin
+      rx_hold_q <= rx_hold;
+    end
+  end
+
   logic    [   InFlightWidth-1:0] in_flight_q;
   logic                           report_take;
   logic                           report_waiting;
@@ -448,6 +459,7 @@ module cw_tcprx
       .now_us          (time_base.data.now_us),
       .delack_us       (cfg.cfg.delack_us),
       .reassembly_shift(cfg.cfg.reassembly_shift),
+      .hold            (rx_hold_q),
       .stage_valid     (stage_valid),
       .stage_conn      (stage_conn),
       .out_valid       (decide_valid),
@@ -466,6 +478,8 @@ module cw_tcprx
   logic        [  JobWaitWidth-1:0] job_wait_q;
   logic                             shedding_q;
   logic                             shed;
+  logic                             payload_room;
+  logic                             quiet_wait_q;
   logic                             release_room;
   logic                             deliver_busy;
   logic                             extent_ready;
@@ -478,15 +492,18 @@ module cw_tcprx
   logic        [               3:0] drop_data;
   conn_event_t                      conn_event;
 
-  // Shed the payload of segments once one has waited ShedWait cycles for job room, until room
-  // opens. A shed segment leaves the context as it was, releases its frame and is counted as
-  // DROP_STORE_FULL, but its ACK fields still go to tcptx. Without this, a stalled pdurx stops
-  // every connection's ACKs here, and the ACKs can be what pdurx waits for.
+  // Shed the payload of segments once one has waited ShedWait cycles for job room or an extent
+  // place, until room opens. A shed segment leaves the context as it was, releases its frame and is
+  // counted as DROP_STORE_FULL, but its ACK fields still go to tcptx. Without this, a stalled pdurx
+  // or a long receive hold stops every connection's ACKs here, and the ACKs can be what pdurx and
+  // the hold wait for.
+  assign payload_room = job_room && (extent_ready || !decide_result.send_extent);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       job_wait_q <= '0;
       shedding_q <= 1'b0;
-    end else if (job_room) begin
+    end else if (payload_room) begin
       job_wait_q <= '0;
       shedding_q <= 1'b0;
     end else if (decide_valid && decide_result.send_job) begin
@@ -506,6 +523,15 @@ module cw_tcprx
       (extent_ready || shed || !decide_result.send_extent) &&
       (quiet || !decide_result.needs_quiet);
   assign commit = decide_valid && can_commit;
+
+  // Note a stop waiting for quiet, so the drain runs held connections and the stop never waits on them
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      quiet_wait_q <= 1'b0;
+    end else begin
+      quiet_wait_q <= decide_valid && decide_result.needs_quiet && !quiet;
+    end
+  end
   assign report_commit = commit && decide_result.report;
   assign side_pop = commit && !decide_result.command && !decide_result.report;
 
@@ -642,6 +668,8 @@ module cw_tcprx
       .rst_n           (rst_n),
       .reassembly_base (cfg.cfg.reassembly_base),
       .reassembly_shift(cfg.cfg.reassembly_shift),
+      .hold            (rx_hold_q),
+      .quiet_wait      (quiet_wait_q),
       .job_push        (commit && decide_result.send_job && !shed),
       .job_room        (job_room),
       .job             (decide_result.job),
@@ -708,9 +736,5 @@ module cw_tcprx
       ack_count != '0 || event_count != '0 || drop_count != '0 || timer_count != '0 ||
       conn_event_count != '0 || side_count != '0 || deliver_busy || reassembly_busy || report_count != '0 ||
       reports_in_flight_q != '0;
-
-  // Placeholder until the hold is built
-  logic unused_hold;
-  assign unused_hold = ^rx_hold;
 
 endmodule

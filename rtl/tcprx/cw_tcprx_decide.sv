@@ -22,6 +22,8 @@ module cw_tcprx_decide
     input logic [31:0] delack_us,
     input logic [ 4:0] reassembly_shift,
 
+    input logic [ConnCount-1:0] hold,
+
     output logic    [2:0] stage_valid,
     output conn_t   [2:0] stage_conn,
     output logic          out_valid,
@@ -156,6 +158,7 @@ module cw_tcprx_decide
   seq_t            d2_irs_next_q;
   time_us_t        d2_deadline_q;
   seq_t            d2_area_q;
+  logic            d2_hold_q;
   logic            d1_ts_on;
   logic     [15:0] d1_skip;
 
@@ -202,6 +205,7 @@ module cw_tcprx_decide
       d2_irs_next_q <= d1_irs_next_q;
       d2_deadline_q <= d1_deadline_q;
       d2_area_q <= d1_area_q;
+      d2_hold_q <= hold[d1_item_q.segment.conn] && d1_item_q.segment.payload_len != '0;
     end
   end
 
@@ -259,6 +263,7 @@ module cw_tcprx_decide
   logic            d3_ts_update_q;
   logic            d3_delack_running_q;
   logic            d3_offset_zero_q;
+  logic            d3_hold_q;
 
   assign d2_state_open = d2_context_q.state == TCP_ESTABLISHED ||
       d2_context_q.state == TCP_CLOSE_WAIT;
@@ -300,10 +305,11 @@ module cw_tcprx_decide
     end
   end
 
-  // Trim the front to rcv_nxt and the tail to the window
+  // Trim the front to rcv_nxt and the tail to the window. Payload of a held connection takes the
+  // stored path, as behind a drain.
   assign d2_has_text = d2_item_q.segment.payload_len != '0 || d2_item_q.segment.flags.fin;
   assign d2_deliver_path = d2_in_order_q && d2_context_q.state == TCP_ESTABLISHED &&
-      !d2_context_q.drain_active && !d2_item_q.command && !d2_item_q.report;
+      !d2_context_q.drain_active && !d2_hold_q && !d2_item_q.command && !d2_item_q.report;
   assign d2_available = 16'(d2_item_q.segment.payload_len) - d2_skip_q;
   assign d2_window_large = d2_window_q[31:16] != '0;
 
@@ -359,6 +365,7 @@ module cw_tcprx_decide
       d3_ts_update_q <= d2_ts_update_q;
       d3_delack_running_q <= d2_delack_running_q;
       d3_offset_zero_q <= d2_offset_zero_q;
+      d3_hold_q <= d2_hold_q;
     end
   end
 
@@ -439,11 +446,12 @@ module cw_tcprx_decide
   assign accepted = d3_class_q == CLASS_ACCEPT;
   assign established = d3_old.state == TCP_ESTABLISHED;
 
-  // In-order bytes go straight to pdurx unless they close a hole or a drain runs
+  // In-order bytes go straight to pdurx unless they close a hole, a drain runs or the connection
+  // is held
   assign direct_path = d3_deliver_path_q && !d3_blocks.any_touch;
   assign data_seen = accepted && direct_path && d3_deliver_len_q != '0;
   assign stored_in_order = accepted && established && d3_blocks.in_order &&
-      d3_blocks.has_bytes && (d3_blocks.any_touch || d3_old.drain_active);
+      d3_blocks.has_bytes && (d3_blocks.any_touch || d3_old.drain_active || d3_hold_q);
   assign stored_ahead = accepted && established && !d3_blocks.in_order &&
       d3_blocks.has_bytes && !d3_blocks.overflow;
   assign store = stored_in_order || stored_ahead;

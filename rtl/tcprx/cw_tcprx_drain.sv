@@ -10,6 +10,10 @@ module cw_tcprx_drain
     input addr_t       reassembly_base,
     input logic  [4:0] reassembly_shift,
 
+    input logic [ConnCount-1:0] hold,
+    input logic                 quiet_wait,
+    input logic                 open_full,
+
     input  logic          extent_push,
     output logic          extent_room,
     output logic          extent_merge,
@@ -33,7 +37,6 @@ module cw_tcprx_drain
     output logic busy
 );
 
-  localparam int unsigned ExtentDepth = 4;
   localparam int PieceDepth = 4;
   localparam int unsigned PieceBytes = 256;
   localparam int PieceLenWidth = $clog2(PieceBytes + 1);
@@ -69,27 +72,31 @@ module cw_tcprx_drain
   logic          [          ExtentDepth-1:0] merge_hit;
   logic                                      queue_full;
   logic                                      append;
+  logic                                      head_hold_q;
+  logic                                      head_known_q;
 
   // Count down the older jobs of every waiting extent as they finish
   assign head = queue_q[0];
   assign head_valid = extent_count != '0;
   assign tail = extent_count - ($clog2(ExtentDepth + 1))'(load);
 
-  // Find a waiting extent behind the head that the new one continues. The head is never grown,
-  // because its job counts would be raised again by every segment and it might never start.
+  // Find a waiting extent that the new one continues. The head is grown only while its connection
+  // is held, because it cannot start then. Otherwise every segment would raise its job counts again
+  // and it might never start.
   always_comb begin
     for (int unsigned entry = 0; entry < ExtentDepth; entry++) begin
-      merge_hit[entry] = ($clog2(ExtentDepth + 1))'(entry) < extent_count && entry > 32'(load) &&
+      merge_hit[entry] = ($clog2(ExtentDepth + 1))'(entry) < extent_count &&
+          (entry > 32'(load) || (entry == 0 && head_known_q && head_hold_q)) &&
           queue_q[entry].extent.conn == extent.extent.conn &&
           queue_q[entry].extent.stop == extent.extent.start;
     end
   end
 
-  // With the queue full, grow that extent in place, so a sender that keeps going during a long
-  // drain takes no further entry and holds no other connection back. Each extent keeps its own
-  // report while there is room.
+  // With no place left, in the queue or among the report places, grow that extent in place, so a
+  // sender that keeps going during a long drain or a hold takes no further place and holds no
+  // other connection back. Each extent keeps its own report while there is room.
   assign queue_full = extent_count == ($clog2(ExtentDepth + 1))'(ExtentDepth);
-  assign extent_merge = queue_full && merge_hit != '0;
+  assign extent_merge = (queue_full || open_full) && merge_hit != '0;
   assign extent_room = rst_n && (extent_merge || !queue_full);
   assign append = extent_push && extent_room && !extent_merge;
 
@@ -138,13 +145,34 @@ module cw_tcprx_drain
   seq_t                           mask;
   in_piece_t                      in_entry;
   out_piece_t                     out_entry;
+  logic                           drain_hold_q;
+  conn_t                          hold_conn;
 
-  assign load = head_valid && !active_q && head.deliver_wait == '0 && head.write_wait == '0;
+  // Look up the hold of the head and of the active extent a cycle ahead, from flops. A stop that
+  // waits for the drain to go quiet overrides the hold, so it never waits on a held connection.
+  assign hold_conn = active_q ? conn_q : head.extent.conn;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_hold_q  <= 1'b0;
+      head_known_q <= 1'b0;
+      drain_hold_q <= 1'b0;
+    end else begin
+      head_hold_q  <= hold[head.extent.conn] && !quiet_wait;
+      head_known_q <= !(load || (append && tail == '0));
+      drain_hold_q <= hold[hold_conn] && !quiet_wait;
+    end
+  end
+
+  // Start no extent of a held connection, and issue no new piece while the active one is held
+  assign load = head_valid && !active_q && head.deliver_wait == '0 && head.write_wait == '0 &&
+      head_known_q && !head_hold_q;
   assign mask = (seq_t'(1) << reassembly_shift) - 1'b1;
   assign to_boundary = PieceLenWidth'(PieceBytes) - PieceLenWidth'(cursor_q[7:0]);
   assign piece_last = remaining_q <= seq_t'(to_boundary);
   assign piece_len = piece_last ? remaining_q[PieceLenWidth-1:0] : to_boundary;
-  assign issue = active_q && (!request_valid_q || dma_rd.req_ready) && in_room && out_room;
+  assign issue = active_q && !drain_hold_q && (!request_valid_q || dma_rd.req_ready) && in_room &&
+      out_room;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -143,6 +143,10 @@ package cw_tcprx_pkg;
   // Report queue depth, which also bounds the extents open at once
   localparam int unsigned ReportDepth = 8;
 
+  // Drain queue depth. Eight held connections can each keep a waiting extent, and a deeper
+  // queue would gain nothing, because no more than ReportDepth extents are open.
+  localparam int unsigned ExtentDepth = 8;
+
   // Drain report, back into the pipeline when an extent has been delivered
   typedef struct packed {
     conn_t conn;

@@ -10,6 +10,10 @@ module cw_tcprx_reassembly
     input addr_t       reassembly_base,
     input logic  [4:0] reassembly_shift,
 
+    // Receive hold by connection, and a stop waiting for quiet
+    input logic [ConnCount-1:0] hold,
+    input logic                 quiet_wait,
+
     // Jobs and extents from the commit stage
     input  logic    job_push,
     output logic    job_room,
@@ -63,6 +67,7 @@ module cw_tcprx_reassembly
   logic                          extent_room;
   logic                          extent_merge;
   logic                          extent_lost;
+  logic                          open_full;
 
   // Count the jobs still open, deliveries until their last beat leaves and
   // writes until their last completion
@@ -95,7 +100,8 @@ module cw_tcprx_reassembly
   end
 
   // A merged extent reports with the one it joins
-  assign extent_ready = extent_room && (extent_merge || extents_open_q < OpenWidth'(ReportDepth));
+  assign open_full = extents_open_q >= OpenWidth'(ReportDepth);
+  assign extent_ready = extent_room && (extent_merge || !open_full);
 
   // --------------------------------------------------------------------------
   // Expander, writer and drain
@@ -140,6 +146,9 @@ module cw_tcprx_reassembly
       .rst_n           (rst_n),
       .reassembly_base (reassembly_base),
       .reassembly_shift(reassembly_shift),
+      .hold            (hold),
+      .quiet_wait      (quiet_wait),
+      .open_full       (open_full),
       .extent_push     (extent_push),
       .extent_room     (extent_room),
       .extent_merge    (extent_merge),
