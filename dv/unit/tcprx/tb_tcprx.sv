@@ -657,6 +657,13 @@ module tb_tcprx;
   bit           drain_wait       [ConnCount];
   seq_t         drain_stop       [ConnCount];
 
+  // Receive hold: what the model applies, whose reports wait for the hold to drop, and which
+  // connections must deliver nothing while held
+  bit           hold_model       [ConnCount];
+  bit           defer_reports    [ConnCount];
+  bit           held_silent      [ConnCount];
+  seq_t         extent_stops     [ConnCount] [$];
+
   function automatic bit lt(logic [31:0] a, logic [31:0] b);
     logic [31:0] difference;
     difference = a - b;
@@ -703,6 +710,7 @@ module tb_tcprx;
     held[conn].delete();
     blocks[conn].delete();
     pending_reports[conn].delete();
+    extent_stops[conn].delete();
     drain_wait[conn] = 1'b0;
   endfunction
 
@@ -895,9 +903,11 @@ module tb_tcprx;
     seq_t        old_nxt;
     seq_t        stop;
     int          ignored_reports;
+    bit          hold_applies;
 
     ignored_reports = 0;
     conn = segment.conn;
+    hold_applies = hold_model[conn] && segment.payload_len != 0;
     peer = model[conn];
     config_entry = cfg_memory[conn];
     sender = tx_memory[conn];
@@ -1044,15 +1054,16 @@ module tb_tcprx;
       if (deliver < 0) deliver = 0;
       stop = peer.rcv_nxt + seq_t'(deliver);
 
-      // A segment that reaches a block, or arrives while a drain runs, goes to DRAM
+      // A segment that reaches a block, arrives while a drain runs or carries payload of a held
+      // connection goes to DRAM
       touched = 1'b0;
       foreach (blocks[conn][block]) begin
         if (deliver > 0 && position(conn, blocks[conn][block].left) <= position(conn, stop)) begin
           touched = 1'b1;
         end
       end
-      stored = deliver > 0 && (touched || peer.drain);
-      if (blocks_before != 0 || peer.drain) fin_ok = 1'b0;
+      stored = deliver > 0 && (touched || peer.drain || hold_applies);
+      if (blocks_before != 0 || peer.drain || hold_applies) fin_ok = 1'b0;
       old_nxt = peer.rcv_nxt;
       window_update = 1'b0;
       if (stored) begin
@@ -1066,6 +1077,7 @@ module tb_tcprx;
         rebuild_blocks(conn, 1'b0, '0);
         peer.drain = 1'b1;
         pending_reports[conn].push_back(peer.rcv_nxt);
+        extent_stops[conn].push_back(peer.rcv_nxt);
         drain_wait[conn] = 1'b1;
         drain_stop[conn] = peer.rcv_nxt;
         stored_segments++;
@@ -1109,7 +1121,7 @@ module tb_tcprx;
     model[conn] = peer;
     expect_context(conn);
     repeat (ignored_reports) expect_context(conn);
-    if (reports_at_once) release_reports(conn_t'(conn));
+    if (reports_at_once && !defer_reports[conn]) release_reports(conn_t'(conn));
   endtask
 
   // --------------------------------------------------------------------------
@@ -1165,6 +1177,7 @@ module tb_tcprx;
         conn_t conn;
         conn = rx_chunk.data.conn;
         if (chunk_open == rx_chunk.data.first) fail("chunk first flag wrong");
+        if (held_silent[conn]) fail($sformatf("connection %0d delivered bytes while held", conn));
         if (chunk_open && conn != chunk_conn) fail("chunks of two connections interleaved");
         if (!rx_chunk.data.last && rx_chunk.data.keep != '1) fail("partial beat inside a chunk");
         for (int lane = 0; lane < 8; lane++) begin
@@ -1406,7 +1419,9 @@ module tb_tcprx;
     length = int'(segment.payload_len);
 
     // The model applies a drain report at once, so nothing of the connection may overtake it
-    if (reports_at_once) while (draining(segment.conn)) @(posedge clk);
+    if (reports_at_once && !defer_reports[segment.conn]) begin
+      while (draining(segment.conn)) @(posedge clk);
+    end
 
     // Send a cut frame with the next id unreserved, so a release of it fails as a double release.
     // It is judged without data, and its ACK fields carry the length as sent.
@@ -1608,7 +1623,11 @@ module tb_tcprx;
       model[conn].state = TCP_CLOSED;
       model[conn].fin   = 1'b0;
       model[conn].drain = 1'b0;
+      hold_model[conn] = 1'b0;
+      defer_reports[conn] = 1'b0;
+      held_silent[conn] = 1'b0;
     end
+    rx_hold <= '0;
     for (int slot = 0; slot < Slots; slot++) begin
       slot_busy[slot]  = 1'b0;
       slot_reads[slot] = 0;
@@ -1658,6 +1677,120 @@ module tb_tcprx;
       send_segment(plain_segment(conn, model[conn].rcv_nxt, int'(lowest - model[conn].rcv_nxt)));
     end
     wait_idle();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Receive hold: a connection's hold changes only with none of its items in the unit, so the
+  // model knows the path of every segment
+  // --------------------------------------------------------------------------
+  int     extent_waits;
+  int     late_issues;
+  int     hold_watch_cycles;
+  bit     hold_watch;
+  int     hold_changes;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.decide_valid && dut.decide_result.send_extent && !dut.extent_ready) begin
+      extent_waits++;
+    end
+    if (hold_watch) begin
+      hold_watch_cycles++;
+      if (hold_watch_cycles > 3 && dut.u_reassembly.u_drain.issue) late_issues++;
+    end
+  end
+
+  task automatic wait_committed(int conn);
+    int guard;
+    guard = 0;
+    while (expect_view[conn].size() != 0) begin
+      @(posedge clk);
+      guard++;
+      if (guard > 40000) fail($sformatf("connection %0d never committed its segments", conn));
+    end
+  endtask
+
+  // Wait for the bytes already taken to come out, so a held connection must stay silent
+  task automatic raise_hold(int conn);
+    wait_committed(conn);
+    while (draining(conn_t'(conn)) ||
+           deliver_next[conn] != model[conn].deliver_ptr - seq_t'(model[conn].fin)) begin
+      @(posedge clk);
+    end
+    hold_model[conn] = 1'b1;
+    defer_reports[conn] = 1'b1;
+    held_silent[conn] = 1'b1;
+    rx_hold[conn] <= 1'b1;
+    hold_changes++;
+    @(posedge clk);
+  endtask
+
+  // Queue the reports of the extents stored during the hold before the drain can send them
+  task automatic drop_hold(int conn);
+    wait_committed(conn);
+    release_reports(conn_t'(conn));
+    hold_model[conn] = 1'b0;
+    defer_reports[conn] = 1'b0;
+    held_silent[conn] = 1'b0;
+    rx_hold[conn] <= 1'b0;
+    hold_changes++;
+    @(posedge clk);
+  endtask
+
+  // Extents that may still be open: stored runs whose report has not been written back
+  function automatic int open_extents();
+    int count;
+    count = 0;
+    for (int conn = 0; conn < int'(conns); conn++) begin
+      while (extent_stops[conn].size() != 0 &&
+             !lt(rx_memory[conn].deliver_ptr, extent_stops[conn][0])) begin
+        void'(extent_stops[conn].pop_front());
+      end
+      count += extent_stops[conn].size();
+    end
+    return count;
+  endfunction
+
+  // One segment that is accepted whatever the window: in order, overlapping a retransmission,
+  // ahead of rcv_nxt or filling the first hole. Near the last report place only segments that
+  // open no extent are sent, so no extent joins another and each is reported alone.
+  task automatic hold_segment(int conn);
+    rx_segment_t segment;
+    peer_t       peer;
+    seq_t        window;
+    int          length;
+    int          kind;
+    peer   = model[conn];
+    window = peer.rcv_adv - peer.rcv_nxt;
+    length = $urandom_range(2, int'(cfg_memory[conn].mss));
+    kind   = $urandom_range(0, 99);
+    if (open_extents() >= ReportDepthTb - 1) kind = 70;
+    if (kind >= 62 && (blocks[conn].size() >= SackBlocks || window < 2)) kind = 99;
+    segment = plain_segment(conn, peer.rcv_nxt, length);
+    if (kind < 45) begin
+      // in order
+    end else if (kind < 55) begin
+      int skip;
+      skip = $urandom_range(1, length - 1);
+      // Keep the end inside the window, or the segment is not acceptable
+      if (longint'(length) - longint'(skip) <= longint'(window)) segment.seq = peer.rcv_nxt - seq_t'(skip);
+    end else if (kind < 62) begin
+      if (blocks[conn].size() != 0) begin
+        seq_t lowest;
+        lowest = blocks[conn][0].left;
+        foreach (blocks[conn][block])
+        if (lt(blocks[conn][block].left, lowest)) lowest = blocks[conn][block].left;
+        length = int'(lowest - peer.rcv_nxt) + $urandom_range(0, 300);
+        if (length > 2000) length = 2000;
+      end
+    end else if (kind < 99) begin
+      segment.seq = peer.rcv_nxt + $urandom_range(1, (window > 3000) ? 3000 : int'(window) - 1);
+    end else begin
+      length = 0;
+    end
+    if (window == 0 || (kind < 62 && int'(segment.seq - peer.rcv_nxt) + length <= 0)) length = 0;
+    if (length == 0) segment.seq = peer.rcv_nxt;
+    segment.payload_len = frame_len_t'(length);
+    send_segment(segment);
   endtask
 
   task automatic run_directed();
@@ -1905,21 +2038,22 @@ module tb_tcprx;
         at(0, 1000, 500);
         at(0, 2000, 100);
         wait_idle();
-        // Hold the write completions, so the first extent cannot start and four fill the queue
+        // Hold the write completions, so the first extent cannot start and eight fill the queue
         hold_reads = 1'b1;
         hold_write_done = 1'b1;
         at(0, 0, 1000);
         at(0, 1500, 300);
         at(0, 1800, 200);
         at(0, 2100, 400);
-        // These two continue the fourth, which waits behind the head, and join it
-        at(0, 2500, 200);
-        at(0, 2700, 300);
+        for (int step = 0; step < 4; step++) at(0, 2500 + 100 * step, 100);
+        // These two continue the eighth, which waits behind the head, and join it
+        at(0, 2900, 200);
+        at(0, 3100, 300);
         // Another connection keeps flowing while the queue is full
         for (int round = 0; round < 10; round++) begin
           send_segment(plain_segment(1, model[1].rcv_nxt, 40));
         end
-        merge_reports(0, 3);
+        merge_reports(0, 7);
         repeat (300) @(posedge clk);
         hold_write_done = 1'b0;
         hold_reads = 1'b0;
@@ -2005,6 +2139,141 @@ module tb_tcprx;
         for (int conn = 0; conn < int'(conns); conn++) release_reports(conn_t'(conn));
         wait_idle();
         reports_at_once = 1'b1;
+      end
+      "hold_steer": begin
+        seq_t delivered;
+        seq_t advertised;
+        int   sent;
+        raise_hold(0);
+        delivered  = model[0].deliver_ptr;
+        advertised = model[0].rcv_adv;
+        sent = 0;
+        for (int step = 0; step < 12; step++) begin
+          int length;
+          length = $urandom_range(100, int'(cfg_memory[0].mss));
+          send_segment(plain_segment(0, model[0].rcv_nxt, length));
+          send_segment(plain_segment(1, model[1].rcv_nxt, 60));
+          sent += length;
+        end
+        wait_committed(0);
+        repeat (300) @(posedge clk);
+        $display("[%0t] held: rcv_nxt %0h, deliver_ptr %0h, window %0d, %0d extents", $time,
+                 rx_memory[0].rcv_nxt, rx_memory[0].deliver_ptr,
+                 rx_memory[0].rcv_adv - rx_memory[0].rcv_nxt, pending_reports[0].size());
+        if (rx_memory[0].deliver_ptr != delivered || deliver_next[0] != delivered)
+          fail("held connection delivered bytes");
+        if (rx_memory[0].rcv_nxt != delivered + seq_t'(sent)) fail("held bytes not taken in");
+        if (rx_memory[0].rcv_adv != advertised) fail("right edge moved during the hold");
+        if (!rx_memory[0].drain_active) fail("held connection without drain_active");
+        // The first seven extents keep their reports, and the rest join the eighth
+        merge_reports(0, ReportDepthTb - 1);
+        drop_hold(0);
+        wait_idle();
+        if (rx_memory[0].deliver_ptr != rx_memory[0].rcv_nxt) fail("drain did not catch up");
+        $display("[%0t] %0d held bytes delivered after the hold", $time, deliver_next[0] - delivered);
+
+        // A stop of another connection waits for the drain, which then ignores the hold
+        raise_hold(0);
+        for (int step = 0; step < 3; step++) at(0, int'(model[0].rcv_nxt - base), 300);
+        wait_committed(0);
+        repeat (100) @(posedge clk);
+        if (deliver_next[0] != model[0].deliver_ptr) fail("held connection delivered bytes");
+        release_reports(0);
+        held_silent[0] = 1'b0;
+        send_command(CONN_STOP, 1);
+        wait_idle();
+        if (!rx_hold[0]) fail("hold dropped before the stop");
+        $display("[%0t] stop taken with the hold raised", $time);
+        defer_reports[0] = 1'b0;
+        hold_model[0] = 1'b0;
+        rx_hold[0] <= 1'b0;
+        send_command(CONN_OPEN, 1);
+      end
+      "hold_mid_drain": begin
+        seq_t start;
+        seq_t at_rise;
+        seq_t at_end;
+        seq_t settled;
+        start = model[0].rcv_nxt;
+        for (int step = 1; step <= 6; step++) at(0, 1400 * step, 1400);
+        wait_idle();
+        at(0, 0, 1400);
+        while (deliver_next[0] - start < 512) @(posedge clk);
+        rx_hold[0] <= 1'b1;
+        hold_watch_cycles = 0;
+        hold_watch = 1'b1;
+        at_rise = deliver_next[0];
+        for (int step = 0; step < 20; step++) send_segment(plain_segment(1, model[1].rcv_nxt, 100));
+        repeat (600) @(posedge clk);
+        settled = deliver_next[0];
+        repeat (600) @(posedge clk);
+        at_end = deliver_next[0];
+        hold_watch = 1'b0;
+        $display("[%0t] %0d bytes before the hold, %0d after it, %0d left, %0d pieces issued late",
+                 $time, at_rise - start, at_end - at_rise, start + 9800 - at_end, late_issues);
+        if (late_issues != 0) fail("drain issued pieces of a held connection");
+        if (at_end != settled) fail("held connection kept delivering");
+        if (at_end - at_rise > 5 * 256) fail("more than the issued pieces arrived during the hold");
+        if (at_end == start + 9800) fail("the extent finished before the hold took effect");
+        rx_hold[0] <= 1'b0;
+        wait_idle();
+        if (deliver_next[0] != start + 9800) fail("held extent not delivered after the hold");
+      end
+      "hold_eight": begin
+        for (int conn = 0; conn < 8; conn++) raise_hold(conn);
+        extent_waits = 0;
+        for (int conn = 0; conn < 8; conn++) begin
+          send_segment(plain_segment(conn, model[conn].rcv_nxt, 100), 1'b0);
+        end
+        for (int round = 0; round < 3; round++) begin
+          for (int conn = 0; conn < 10; conn++) begin
+            send_segment(plain_segment(conn, model[conn].rcv_nxt, 100 + 50 * round), 1'b0);
+          end
+        end
+        while (actions.size() != 0) @(posedge clk);
+        for (int conn = 0; conn < 10; conn++) wait_committed(conn);
+        $display("[%0t] eight connections held with %0d extents open, %0d cycles of extent waits",
+                 $time, dut.u_reassembly.extents_open_q, extent_waits);
+        if (extent_waits != 0) fail("a segment waited for an extent place");
+        if (int'(dut.u_reassembly.extents_open_q) != 8) fail("held extents not all open");
+        for (int conn = 0; conn < 8; conn++) begin
+          merge_reports(conn_t'(conn), 0);
+          drop_hold(conn);
+        end
+        wait_idle();
+      end
+      "hold_random": begin
+        int rounds;
+        for (int conn = 0; conn < int'(conns); conn++) begin
+          if ($urandom_range(0, 1) == 0) raise_hold(conn);
+        end
+        rounds = 0;
+        for (int count = 0; count < int'(segments); count++) begin
+          int conn;
+          int tries;
+          tries = 0;
+          do begin
+            conn = $urandom_range(0, conns - 1);
+            tries++;
+          end while (!defer_reports[conn] && draining(conn_t'(conn)) && tries < 20);
+          if (tries < 20) hold_segment(conn);
+          if ($urandom_range(0, 9) == 0 || tries >= 20) begin
+            conn = $urandom_range(0, conns - 1);
+            if (hold_model[conn]) drop_hold(conn);
+            else if (!draining(conn_t'(conn))) raise_hold(conn);
+          end
+          if ($urandom_range(0, 99) == 0) begin
+            for (int held = 0; held < int'(conns); held++) if (hold_model[held]) drop_hold(held);
+            between_batches();
+            rounds++;
+          end
+        end
+        for (int conn = 0; conn < int'(conns); conn++) if (hold_model[conn]) drop_hold(conn);
+        wait_idle();
+        $display("[%0t] %0d hold changes, %0d idle points, %0d extents drained, %0d drops",
+                 $time, hold_changes, rounds, drained_extents, checked_drops);
+        if (checked_drops != 0) fail("a drop counter moved");
+        if (hold_changes < 20) fail("too few hold changes");
       end
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
