@@ -268,6 +268,29 @@ whose data is the BHS that the error carries. pdurx writes nothing to DRAM for i
 the error, the check stage holds the parse stage until every write taken so far has completed, so a
 data digest error is reported after the PDU's ``pdu_end`` has left the place stage.
 
+Error backlog
+^^^^^^^^^^^^^
+
+Errors wait in a queue of four on their way to erl. A connection whose errors sit in that
+queue is marked on ``error_backlog``, and the top level passes the mark to tcprx, which then
+holds back that connection's bytes through its receive window. A connection that floods
+refused pings or malformed requests therefore cannot fill the queue and stop the input of
+every other connection.
+
+.. list-table:: Error backlog port
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``error_backlog[ConnCount]``
+     - out
+     - bit C is set while the error queue holds an error of connection C
+
+The unit keeps a count per connection of the queue's entries, raised at the push and lowered at
+the handshake on ``rx_error``. Both events are registered before the counters, and the bits are
+flops, so a bit follows the queue two cycles late. The vector feeds no ready of the unit.
+
 Connection commands
 ^^^^^^^^^^^^^^^^^^^
 
@@ -379,6 +402,13 @@ data digest, 500 bytes refused with ``HDR_TOO_MANY_IMMEDIATE`` and 16 KiB. The d
 the ping area, every end must be marked as a ping with its ITT, the bad digest must end with
 commit = 0, and the refused ping must place nothing and be reported as ``RXERR_IMMEDIATE``. The
 run ``ping_area`` runs only this phase.
+
+In every run the testbench counts the errors of each connection from the push into the unit's
+error queue to their handshake on ``rx_error``. A run fails when a bit of ``error_backlog`` differs
+from its count being non-zero after the count has been steady for three cycles, and the full runs
+fail unless the vector was ever set. The run ``error_backlog`` sends two refused pings on
+connection 2 and an unknown opcode on connection 4 while ``rx_error`` is not taken. Exactly those
+two bits must then stay set for 300 cycles and clear once the errors are taken.
 
 Not built yet
 ^^^^^^^^^^^^^

@@ -452,7 +452,59 @@ module cw_pdurx
       sub_valid || check_busy ||
       place_busy || rx_error.valid || command_valid_q || open_state_q != OPEN_IDLE;
 
-  // Placeholder until the backlog is built
-  assign error_backlog = '0;
+  // Errors queued per connection, from registered pushes and pops
+  localparam int unsigned ErrorCountWidth = $clog2(ErrorDepth + 1);
+  typedef logic [ErrorCountWidth-1:0] error_count_t;
+
+  logic                 error_push_q;
+  conn_t                error_push_conn_q;
+  logic                 error_pop_q;
+  conn_t                error_pop_conn_q;
+  error_count_t         conn_error_count_q   [ConnCount];
+  error_count_t         conn_error_count_next[ConnCount];
+  logic [ConnCount-1:0] error_backlog_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      error_push_q <= 1'b0;
+      error_pop_q  <= 1'b0;
+    end else begin
+      error_push_q <= error_valid && error_push_ready;
+      error_pop_q  <= rx_error.valid && rx_error.ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    error_push_conn_q <= error.conn;
+    error_pop_conn_q  <= rx_error.data.conn;
+  end
+
+  always_comb begin
+    for (int unsigned conn = 0; conn < ConnCount; conn++) begin
+      conn_error_count_next[conn] = conn_error_count_q[conn];
+      if (error_push_q && error_push_conn_q == conn_t'(conn)) begin
+        conn_error_count_next[conn] = conn_error_count_next[conn] + 1'b1;
+      end
+      if (error_pop_q && error_pop_conn_q == conn_t'(conn)) begin
+        conn_error_count_next[conn] = conn_error_count_next[conn] - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      error_backlog_q <= '0;
+      for (int unsigned conn = 0; conn < ConnCount; conn++) begin
+        conn_error_count_q[conn] <= '0;
+      end
+    end else begin
+      for (int unsigned conn = 0; conn < ConnCount; conn++) begin
+        conn_error_count_q[conn] <= conn_error_count_next[conn];
+        error_backlog_q[conn] <= conn_error_count_next[conn] != '0;
+      end
+    end
+  end
+
+  assign error_backlog = error_backlog_q;
 
 endmodule

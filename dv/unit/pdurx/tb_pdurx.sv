@@ -120,13 +120,14 @@ module tb_pdurx;
       .rst_n(rst_n)
   );
   logic busy;
+  logic [ConnCount-1:0] error_backlog;
 
   cw_pdurx u_dut (
       .clk        (clk),
       .rst_n      (rst_n),
       .cfg        (cfg_bus),
       .busy       (busy),
-      .error_backlog(),
+      .error_backlog(error_backlog),
       .rx_chunk   (rx_chunk),
       .hdr_req    (hdr_req),
       .hdr_rsp    (hdr_rsp),
@@ -527,6 +528,47 @@ module tb_pdurx;
     response_queue.push_back(response);
     response_due.push_back(cycle + longint'(int'($urandom % 12)));
   endfunction
+
+  // Error backlog: the errors of each connection between the push into the unit's error queue
+  // and their handshake on rx_error. The bit must follow this count within two cycles.
+  int  queued_errors   [ConnCount];
+  int  steady_cycles   [ConnCount];
+  bit  backlog_expected[ConnCount];
+  int  backlog_cycles = 0;
+  int  backlog_pairs = 0;
+  bit  errors_held = 1'b0;
+
+  task automatic backlog_model();
+    int set_now = 0;
+    if (u_dut.u_error_fifo.push_valid && u_dut.u_error_fifo.push_ready)
+      queued_errors[int'(u_dut.error.conn)]++;
+    if (rx_error.valid && rx_error.ready) queued_errors[int'(rx_error.data.conn)]--;
+    for (int conn = 0; conn < ConnCount; conn++) begin
+      bit expected = queued_errors[conn] != 0;
+      if (queued_errors[conn] < 0) fail($sformatf("rx_error of conn %0d never queued", conn));
+      if (expected != backlog_expected[conn]) steady_cycles[conn] = 0;
+      else steady_cycles[conn]++;
+      backlog_expected[conn] = expected;
+      if (steady_cycles[conn] >= 2 && error_backlog[conn] != expected)
+        fail($sformatf("error_backlog[%0d] is %0b with %0d errors queued for %0d cycles", conn,
+                       error_backlog[conn], queued_errors[conn], steady_cycles[conn] + 1));
+      if (error_backlog[conn]) set_now++;
+    end
+    if (set_now != 0) backlog_cycles++;
+    if (set_now >= 2) backlog_pairs++;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (queued_errors[conn]) begin
+        queued_errors[conn] = 0;
+        steady_cycles[conn] = 0;
+        backlog_expected[conn] = 1'b0;
+      end
+    end else begin
+      backlog_model();
+    end
+  end
 
   // Drive registers, updated only with nonblocking assignments
   logic        hdr_req_ready_d;
@@ -957,7 +999,7 @@ module tb_pdurx;
           !(answers_held && int'(response_queue[0].conn) == held_conn);
       if (response_queue.size() != 0) hdr_rsp_data_d <= response_queue[0];
       pdu_end_ready_d <= !chance(stall_percent);
-      rx_error_ready_d <= !chance(stall_percent);
+      rx_error_ready_d <= !chance(stall_percent) && !errors_held;
       fw_header_ready_d <= !chance(stall_percent);
       stopped_ready_d <= !chance(stall_percent);
       dma_req_ready_d <= !chance(stall_percent);
@@ -1340,6 +1382,37 @@ module tb_pdurx;
     $display("[%0d] pings placed in the ping area, one refused", cycle);
   endtask
 
+  // Refused pings on connection 2 and a format error on connection 4 wait in the error queue
+  // while rx_error is not taken. Only those two connections may show an error backlog, and it
+  // must stay until their errors are taken.
+  task automatic error_backlog_phase();
+    fresh_connections();
+    clear_traffic();
+    conn_pdus[2].push_back(area_ping(2, 200, HDR_TOO_MANY_IMMEDIATE, 1'b0));
+    conn_pdus[2].push_back(area_ping(2, 64, HDR_TOO_MANY_IMMEDIATE, 1'b0));
+    conn_pdus[4].push_back(make_pdu(4, 1'b0, 32'h3C, 0, 0));
+    errors_held = 1'b1;
+    build_chunks();
+    for (int waited = 0; queued_errors[2] != 2 || queued_errors[4] != 1; waited++) begin
+      @(negedge clk);
+      if (waited > 20000) fail("refused pings and format error never queued");
+    end
+    repeat (300) begin
+      @(negedge clk);
+      for (int conn = 0; conn < ConnCount; conn++) begin
+        if (error_backlog[conn] != (conn == 2 || conn == 4))
+          fail($sformatf("error_backlog %h while errors of connections 2 and 4 wait",
+                         error_backlog));
+      end
+    end
+    $display("[%0d] error backlog held for connections 2 and 4 with three errors queued", cycle);
+    errors_held = 1'b0;
+    wait_phase(9);
+    repeat (4) @(negedge clk);
+    if (error_backlog != '0) fail("error backlog left after every error was taken");
+    $display("[%0d] error backlog cleared after the errors were taken", cycle);
+  endtask
+
   // Stream data-only chunks that change connection at every chunk and count the input cycles
   // that carried no beat. The BHS of each connection is answered before the timed chunks start.
   // Clear every connection, pick new settings and open them all
@@ -1566,6 +1639,14 @@ module tb_pdurx;
       $display("TEST PASSED");
       $finish;
     end
+    if ($test$plusargs("error_backlog")) begin
+      error_backlog_phase();
+      $display("[%0d] error backlog set in %0d cycles, on two connections in %0d", cycle,
+               backlog_cycles, backlog_pairs);
+      if (backlog_pairs < 300) fail("error backlog not seen on both connections");
+      $display("TEST PASSED");
+      $finish;
+    end
     if ($test$plusargs("ping_area")) begin
       ping_phase();
       $display("[%0d] %0d pings committed, %0d released, %0d errors answered by a Reject", cycle,
@@ -1621,6 +1702,9 @@ module tb_pdurx;
     if (checked_ping_commits == 0) fail("no ping was placed in the ping area");
     if (checked_rejects == 0) fail("no error answered by a Reject was checked");
     if (checked_firmware == 0) fail("no header went straight to firmware");
+    if (backlog_cycles == 0) fail("no error backlog was seen");
+    $display("[%0d] error backlog set in %0d cycles, on two or more connections in %0d", cycle,
+             backlog_cycles, backlog_pairs);
     $display("[%0d] %0d BHSs were split over three or more chunks", cycle, three_chunk_headers);
     $display("[%0d] checked %0d requests, %0d ends, %0d errors, %0d bytes, %0d stops", cycle,
              checked_requests, checked_ends, checked_errors, checked_bytes, checked_stops);
