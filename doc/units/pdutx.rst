@@ -52,6 +52,44 @@ read, and the item is read as it moves on, so a step reaches the context stage t
 after it is chosen. A ring of ``1 << tx_ring_shift`` slots holds at most ``(1 << tx_ring_shift) - 1``
 unacknowledged slots.
 
+Answer backlog
+^^^^^^^^^^^^^^
+
+Some requests take no command window slot but still need an answer PDU, so a connection that
+floods them can fill the pool faster than its answers leave. The lists therefore count, per
+connection, the queued pool items of these kinds:
+
+* ``TXW_PING_ECHO``, the echo of an immediate ping
+* ``TXW_REJECT``
+* ``TXW_DATA_RESEND``, the replay of a Data or R-Data SNACK
+* ``TXW_FIRMWARE`` with ``status_replay`` set, the replay of a Status SNACK
+
+R2Ts, Data-In and status are bounded by the command window and are not counted. The NOP-Ins
+``TXW_NOP_WINDOW`` and ``TXW_NOP_EXPSTATSN`` are the target's own and are owed at most once per
+window reopening or ping timer, and holding the receive path would only delay the NOP-Out that
+``TXW_NOP_EXPSTATSN`` asks for. Firmware's own PDUs are paced by firmware and each holds one of
+the four header buffers, so they are not counted either.
+
+.. list-table:: Answer backlog port
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``answer_backlog[ConnCount]``
+     - out
+     - bit C is set while connection C has ``cw_pkg::AnswerHoldItems`` (4) or more of these items
+       queued
+
+An item is counted as it is appended while its connection is open, and a flag per pool item
+marks it. Its pop uncounts it when the connection is still open under the open count that the
+item carries. A stop or an open of the connection sets its count to zero, so the items of an
+earlier use are discarded later without being uncounted. The count never goes below zero,
+because an item left from four opens earlier carries the current open count again. Appends,
+pops and commands are registered before the 64 counters and the bits are flops, so a bit
+follows its list two cycles late. The top level passes the vector to tcprx, which holds back
+the connection through its receive window.
+
 Steps and context
 ^^^^^^^^^^^^^^^^^
 
@@ -315,12 +353,41 @@ Not built yet
 Verification
 ^^^^^^^^^^^^
 
-The unit is tested at the top level, and three of its modules also alone. Its bound checker
+The unit is tested at the top level, and four of its modules also alone. Its bound checker
 (``dv/sva/cw_pdutx_checker.sv``) asserts stable handshakes on every output, slot-shaped DMA writes
 (or one whole status ring entry for a Reject), reader ports that never write, response queues that
 never overflow, single allocation of pool items, one step per connection at a time, a
 DataSegmentLength that matches the slot's data length, and a Reject that takes the rejected header
 of its own connection.
+
+``dv/unit/pdutx_lists`` drives ``cw_pdutx_lists`` alone on up to eight connections with work from all
+three sources, connection commands, acknowledgements with current and old open counts, and a model
+of the later stages that finishes every step in order after 1 to 20 cycles, now and then without
+ring room or with an update that keeps the item. Its reference model keeps every list in arrival
+order, and every step must carry the head of its connection's list, discarded exactly when the
+connection is closed or the item belongs to an earlier use. A bit of ``answer_backlog`` must equal
+whether the model's list holds ``AnswerHoldItems`` answers of the connection's current use, once
+that has been steady for two cycles. The random runs fail unless the backlog rose often enough and
+a stop or open met a backlog, and no run may leave an item in a list for four opens.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Stimulus
+   * - ``directed``
+     - connection 3 without ring room: eleven R2Ts, Data-In, statuses, NOP-Ins and firmware PDUs
+       give no backlog, three echoes and a Reject raise it, and it falls when three answers are
+       left. Then six echoes and a stop, which clears it, and an open at once with echoes of the
+       earlier use still queued, behind which three echoes give no backlog and four do
+   * - ``seed1``
+     - 3,000 items on four connections, half of them answers, a command every 300 cycles on average
+   * - ``seed2``
+     - 3,000 items on eight connections, 70 % answers, 40 % stalls, finish latency up to 20
+       cycles, no ring room after half of the builds
+   * - ``seed3``
+     - 3,000 items on two connections, 30 % answers offered in 40 % of the cycles, a command every
+       100 cycles on average
 
 ``dv/unit/pdutx_ack`` drives ``cw_pdutx_ack`` alone on up to eight connections with random appends in
 ring order, acknowledged ranges, connection clears and back pressure on ``tx_done``. Its reference

@@ -167,6 +167,7 @@ module cw_pdutx
       .step          (step),
       .finish_valid  (finish_valid),
       .finish        (finish),
+      .answer_backlog(answer_backlog),
       .busy          (lists_busy)
   );
 
@@ -327,9 +328,5 @@ module cw_pdutx
 
   assign busy = lists_busy || fwread_busy || context_busy || build_busy || slot_busy ||
       ack_busy || done_count != '0 || cmd_count != '0 || erl_count != '0;
-
-
-  // Placeholder until the backlog is built
-  assign answer_backlog = '0;
 
 endmodule

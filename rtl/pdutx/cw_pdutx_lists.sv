@@ -34,6 +34,8 @@ module cw_pdutx_lists
     // step results
     input  logic      finish_valid,
     input  finish_t   finish,
+    // connections with AnswerHoldItems or more answers queued
+    output logic [ConnCount-1:0] answer_backlog,
     output logic      busy
 );
 
@@ -498,6 +500,104 @@ module cw_pdutx_lists
   // Forget the acknowledgement list of a connection that stops
   assign ack_clear = select_cmd && !cmd_open && !cmd_update && cmd_data.op != CONN_FIN;
   assign ack_clear_conn = cmd_data.conn;
+
+  // Answer backlog
+  // A request that takes no command window slot can still cause one of these answers, so a
+  // connection that floods such requests is held back by its receive window instead.
+  localparam int unsigned AnswerCountWidth = $clog2(PoolCount + 1);
+  typedef logic [AnswerCountWidth-1:0] answer_count_t;
+
+  function automatic logic is_answer(tx_work_kind_e kind, logic status_replay);
+    return kind inside {TXW_PING_ECHO, TXW_REJECT, TXW_DATA_RESEND} ||
+        (kind == TXW_FIRMWARE && status_replay);
+  endfunction
+
+  logic          [PoolCount-1:0] answer_item_q;
+  logic                          answer_append;
+  logic                          answer_pop;
+  logic                          answer_clear;
+  pool_index_t                   pop_pool_index;
+  logic                          count_up_q;
+  conn_t                         count_up_conn_q;
+  logic                          count_down_q;
+  conn_t                         count_down_conn_q;
+  logic                          count_clear_q;
+  conn_t                         count_clear_conn_q;
+  answer_count_t                 answer_count_q    [ConnCount];
+  answer_count_t                 answer_count_next [ConnCount];
+  logic          [ConnCount-1:0] answer_backlog_q;
+
+  // Mark the pool items that hold an answer
+  assign pop_pool_index = pool_index_t'(finish.item_index - item_index_t'(TaskCount));
+
+  always_ff @(posedge clk) begin
+    if (append && in_pool_q) begin
+      answer_item_q[pool_free] <= is_answer(in_item_q.kind, in_item_q.status_replay);
+    end
+  end
+
+  // Count an answer of an open connection as it is appended, and uncount it at its pop while the
+  // connection is still open under the same open count. A stop or an open starts the count afresh,
+  // and the items left from before it are discarded without being uncounted.
+  assign answer_append = append && in_pool_q && is_answer(in_item_q.kind, in_item_q.status_replay) && open_q[append_conn];
+  assign answer_pop = pop && finish.item_index >= item_index_t'(TaskCount) &&
+      answer_item_q[pop_pool_index] && open_q[finish.conn] &&
+      finish.item.open_count == open_count_q[finish.conn];
+  assign answer_clear = select_cmd && !cmd_update && cmd_data.op != CONN_FIN;
+
+  // Register the events, so the counters sit behind flops only
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_up_q <= 1'b0;
+      count_down_q <= 1'b0;
+      count_clear_q <= 1'b0;
+    end else begin
+      count_up_q <= answer_append;
+      count_down_q <= answer_pop;
+      count_clear_q <= answer_clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    count_up_conn_q <= append_conn;
+    count_down_conn_q <= finish.conn;
+    count_clear_conn_q <= cmd_data.conn;
+  end
+
+  // Update every counter, a clear winning over the events of its own cycle
+  always_comb begin
+    for (int unsigned conn = 0; conn < ConnCount; conn++) begin
+      answer_count_next[conn] = answer_count_q[conn];
+      if (count_up_q && count_up_conn_q == conn_t'(conn)) begin
+        answer_count_next[conn] = answer_count_next[conn] + 1'b1;
+      end
+      // An item left from four opens earlier carries the current open count again, so its pop
+      // must not take the count below zero and hold the connection for good
+      if (count_down_q && count_down_conn_q == conn_t'(conn) && answer_count_next[conn] != '0) begin
+        answer_count_next[conn] = answer_count_next[conn] - 1'b1;
+      end
+      if (count_clear_q && count_clear_conn_q == conn_t'(conn)) begin
+        answer_count_next[conn] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      answer_backlog_q <= '0;
+      for (int unsigned conn = 0; conn < ConnCount; conn++) begin
+        answer_count_q[conn] <= '0;
+      end
+    end else begin
+      for (int unsigned conn = 0; conn < ConnCount; conn++) begin
+        answer_count_q[conn] <= answer_count_next[conn];
+        answer_backlog_q[conn] <= answer_count_next[conn] >=
+            answer_count_t'(AnswerHoldItems);
+      end
+    end
+  end
+
+  assign answer_backlog = answer_backlog_q;
 
   assign busy = (|list_valid_q) || in_valid_q || pend_valid_q || step_valid_q || (|conn_busy_q) ||
       advance_q;
