@@ -38,6 +38,8 @@ module cw_tcprx_drain
 );
 
   localparam int PieceDepth = 4;
+  localparam int HoldWait = 16384;
+  localparam int HoldWaitWidth = $clog2(HoldWait);
   localparam int unsigned PieceBytes = 256;
   localparam int PieceLenWidth = $clog2(PieceBytes + 1);
   localparam int unsigned BufferBytes = 32;
@@ -74,6 +76,7 @@ module cw_tcprx_drain
   logic                                      append;
   logic                                      head_hold_q;
   logic                                      head_known_q;
+  logic                                      hold_pass;
 
   // Count down the older jobs of every waiting extent as they finish
   assign head = queue_q[0];
@@ -86,7 +89,7 @@ module cw_tcprx_drain
   always_comb begin
     for (int unsigned entry = 0; entry < ExtentDepth; entry++) begin
       merge_hit[entry] = ($clog2(ExtentDepth + 1))'(entry) < extent_count &&
-          (entry > 32'(load) || (entry == 0 && head_known_q && head_hold_q)) &&
+          (entry > 32'(load) || (entry == 0 && head_known_q && head_hold_q && !hold_pass)) &&
           queue_q[entry].extent.conn == extent.extent.conn &&
           queue_q[entry].extent.stop == extent.extent.start;
     end
@@ -164,15 +167,35 @@ module cw_tcprx_drain
     end
   end
 
+  // Let one piece through once the hold has stopped the drain for HoldWait cycles. The answers
+  // that raise a hold can wait on the held connection's own next bytes, and the hold must never
+  // stop a connection for good.
+  logic [HoldWaitWidth-1:0] hold_wait_q;
+  logic                     hold_stall;
+
+  assign hold_pass = hold_wait_q == (HoldWaitWidth)'(HoldWait - 1);
+  assign hold_stall = active_q ? drain_hold_q :
+      head_valid && head_known_q && head_hold_q && head.deliver_wait == '0 && head.write_wait == '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_wait_q <= '0;
+    end else if (load || issue || !hold_stall) begin
+      hold_wait_q <= '0;
+    end else if (!hold_pass) begin
+      hold_wait_q <= hold_wait_q + 1'b1;
+    end
+  end
+
   // Start no extent of a held connection, and issue no new piece while the active one is held
   assign load = head_valid && !active_q && head.deliver_wait == '0 && head.write_wait == '0 &&
-      head_known_q && !head_hold_q;
+      head_known_q && (!head_hold_q || hold_pass);
   assign mask = (seq_t'(1) << reassembly_shift) - 1'b1;
   assign to_boundary = PieceLenWidth'(PieceBytes) - PieceLenWidth'(cursor_q[7:0]);
   assign piece_last = remaining_q <= seq_t'(to_boundary);
   assign piece_len = piece_last ? remaining_q[PieceLenWidth-1:0] : to_boundary;
-  assign issue = active_q && !drain_hold_q && (!request_valid_q || dma_rd.req_ready) && in_room &&
-      out_room;
+  assign issue = active_q && (!drain_hold_q || hold_pass) && (!request_valid_q || dma_rd.req_ready) &&
+      in_room && out_room;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

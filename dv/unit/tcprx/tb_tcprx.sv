@@ -1688,6 +1688,7 @@ module tb_tcprx;
   int     hold_watch_cycles;
   bit     hold_watch;
   int     hold_changes;
+  longint hold_since       [ConnCount];
 
   always @(posedge clk) begin
     if (rst_n && dut.decide_valid && dut.decide_result.send_extent && !dut.extent_ready) begin
@@ -1719,6 +1720,7 @@ module tb_tcprx;
     hold_model[conn] = 1'b1;
     defer_reports[conn] = 1'b1;
     held_silent[conn] = 1'b1;
+    hold_since[conn] = cycle_count;
     rx_hold[conn] <= 1'b1;
     hold_changes++;
     @(posedge clk);
@@ -2257,6 +2259,10 @@ module tb_tcprx;
             tries++;
           end while (!defer_reports[conn] && draining(conn_t'(conn)) && tries < 20);
           if (tries < 20) hold_segment(conn);
+          // Drop a hold well before the drain lets a piece through anyway
+          for (int held = 0; held < int'(conns); held++) begin
+            if (hold_model[held] && cycle_count - hold_since[held] > 8000) drop_hold(held);
+          end
           if ($urandom_range(0, 9) == 0 || tries >= 20) begin
             conn = $urandom_range(0, conns - 1);
             if (hold_model[conn]) drop_hold(conn);
