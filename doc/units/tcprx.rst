@@ -256,12 +256,16 @@ sets ``deliver_ptr``, moves the right edge as described above, and clears
 in-order bytes of the connection are stored in order and drained behind the
 earlier bytes.
 
-The extent queue has four entries. When it is full, a new extent that
-continues a waiting extent of the same connection, other than the one at the
-head, is added to that extent: its end moves to the new end and its job counts
-take the new extent's counts. The two are then drained and reported as one. So
-a sender that keeps going during a long drain does not stop the commit stage.
-A new extent that finds the queue full and nothing to join waits at commit.
+The extent queue has eight entries (``ExtentDepth``). When no place is left,
+either because the queue is full or because every report place is taken, a new
+extent that continues a waiting extent of the same connection is added to that
+extent: its end moves to the new end and its job counts take the new extent's
+counts. The two are then drained and reported as one. The extent at the head
+is grown only while its connection is held (see Receive hold), because it
+cannot start then. A head that grew with every segment would take new job
+counts each time and might never start. So a sender that keeps going during a
+long drain does not stop the commit stage. A new extent that finds no place
+and nothing to join waits at commit.
 
 Every open extent holds a place in the eight-entry report queue, which is
 checked at commit, so a report never waits for room. A place is given back when
@@ -272,16 +276,18 @@ The unit cannot wait on itself. A report can always enter, because the
 fourth place in flight is kept for it and every other entry condition depends
 only on ctx. Every other wait at commit depends on a consumer outside the unit
 (tcptx, the timer, firmware events, the frame store, pdurx and dma) or on the
-drain, and the drain in turn waits only for pdurx, dma and report queue room,
-which the places guarantee. A segment that waits for a place therefore
-commits as soon as the report in the fourth place has entered.
+drain, and the drain in turn waits only for pdurx, dma, report queue room,
+which the places guarantee, and a receive hold, which is bounded. A segment
+that waits for a place therefore commits as soon as the report in the fourth
+place has entered.
 
 A segment whose frame store read or DRAM write cannot be queued waits at
 commit for room, and that room depends on pdurx and dma. pdurx can in turn
 wait for tcptx to send a PDU, and tcptx for the peer's ACKs, which are behind
-the waiting segment. So once a segment has waited 4,096 cycles for room, the
-unit sheds the payload of every segment that needs a read or a write until
-room opens. A shed segment leaves the receive context as it was, sends no
+the waiting segment. A stored segment that waits for an extent place behind
+held extents is in the same position. So once a segment has waited 4,096
+cycles for room or a place, the unit sheds the payload of every segment that
+needs a read or a write until room opens. A shed segment leaves the receive context as it was, sends no
 event or timer command, releases its frame and is counted as
 ``DROP_STORE_FULL``, but its ACK fields still go to tcptx. The peer sends the
 shed bytes again after its retransmission timeout. Segments without payload,
@@ -294,6 +300,50 @@ any of their bytes enter the unpacker. The extent gets no report, so
 ``deliver_ptr`` and ``drain_active`` stay as they were, and the later extents
 of other connections drain as usual. dma reports the error to fw, which
 stops the connection as for any AXI error in a region of one connection.
+
+Receive hold
+^^^^^^^^^^^^
+
+The ``rx_hold`` input has one bit per connection. cw_toe raises it while the
+connection's answers are backed up in pdutx (``answer_backlog``) or its errors
+wait in the rx_error queue of pdurx (``error_backlog``). A held connection is
+slowed down through TCP flow control rather than by stopping pdurx, which would
+stop every connection.
+
+While the bit is set, an in-order segment with payload of an established
+connection takes the stored path exactly as behind a drain. Its new bytes are
+written to the reassembly area, ``rcv_nxt`` advances and is acknowledged under
+the usual rules, ``drain_active`` is set and an extent is queued, but
+``deliver_ptr`` stays. The advertised window (``deliver_ptr`` plus the area
+size, less ``rcv_nxt``) therefore shrinks with every held byte, and the peer
+stops once it is closed. A FIN that comes with held payload is ignored, as
+behind a drain, and the peer sends it again. Segments without payload are not
+affected by the hold.
+
+The drain starts no extent of a held connection and issues no new piece of the
+active extent while its connection is held. A piece already issued completes,
+so pdurx still receives at most four pieces of 256 bytes of that connection
+after the bit rises. When the bit drops, the extents drain in order and their
+reports move ``deliver_ptr`` and the right edge as usual. Extents of other
+connections that queue behind a held extent wait for it, because the drain
+runs one extent at a time.
+
+The hold is only a hint. Whatever its value and whenever it changes, pdurx
+receives the same bytes of every connection in the same order, and only the
+timing differs. Two rules bound it:
+
+- A stop, RST or open that waits at commit for the drain to go quiet makes
+  the drain ignore every hold until it has committed.
+- After the hold has stopped the drain for 16,384 cycles, one piece (or the
+  start of an extent) is let through, and the count starts again. The answers
+  behind a hold can wait on the held connection's own next bytes, so without
+  this a connection could be held for good.
+
+The bit is registered at the unit's entry. The decision pipeline takes it into
+stage 2 from that register, indexed by the item's registered connection, and
+carries it to the commit with the path it chose. The drain looks up the bits of
+the active and the head extent one cycle ahead, so no 64-to-1 multiplexer
+lies on a path of the commit or the issue.
 
 Stopping, FIN, RST and reset
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -458,7 +508,10 @@ the run if a DMA write or read of that connection is still open.
 In the random runs the stimulus holds a connection's next segment until its
 drain has been reported, so the model can apply the report in order. The
 directed case ``behind_drain`` holds the DRAM reads instead and sends in-order
-data while the drain waits.
+data while the drain waits. The hold cases change a connection's ``rx_hold``
+bit only once every segment of it has committed, so the model knows the path
+of each segment, and apply the reports of a held connection's extents when its
+hold drops.
 
 ================ ===============================================================
 Run              Purpose
@@ -499,6 +552,22 @@ report_wait      sixteen connections each close a hole with the drain reads held
                  so every report place is taken while fills wait at commit and
                  the pipeline is full, then the reads are released and every
                  report and fill must complete
+hold_steer       in-order segments of a held connection go to DRAM with no
+                 chunk, the window shrinks and ``deliver_ptr`` stays, then the
+                 extents drain in order after the hold. A stop of another
+                 connection then drains a held connection's extents
+hold_mid_drain   the hold rises while an extent of 9,800 bytes drains: no piece
+                 is issued after it takes effect, at most five pieces of bytes
+                 arrive, and the rest arrives after it drops
+hold_eight       eight connections held at once with an extent each, while
+                 further segments of them and of two other connections commit
+                 without waiting for an extent place
+hold_random      holds raised and dropped at random on several connections
+                 with in-order, overlapping, out-of-order and hole-filling
+                 segments, 8 KiB area. No drop is allowed. A held connection
+                 that delivers a byte fails the run
+hold_random_8    the same over eight connections with a 64 KiB area and 50%
+                 ready on the frame store and DMA
 cut_ack          eight descriptors of cut frames with and without payload, in
                  order and ahead of a block, some with SACK blocks, must pass
                  their ACK fields on with the length as sent and without a
