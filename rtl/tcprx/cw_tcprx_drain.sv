@@ -40,6 +40,7 @@ module cw_tcprx_drain
   localparam int PieceDepth = 4;
   localparam int HoldWait = 16384;
   localparam int HoldWaitWidth = $clog2(HoldWait);
+  localparam logic [HoldWaitWidth-1:0] HoldWaitLast = HoldWaitWidth'(HoldWait - 1);
   localparam int unsigned PieceBytes = 256;
   localparam int PieceLenWidth = $clog2(PieceBytes + 1);
   localparam int unsigned BufferBytes = 32;
@@ -173,7 +174,7 @@ module cw_tcprx_drain
   logic [HoldWaitWidth-1:0] hold_wait_q;
   logic                     hold_stall;
 
-  assign hold_pass = hold_wait_q == (HoldWaitWidth)'(HoldWait - 1);
+  assign hold_pass = hold_wait_q == HoldWaitLast;
   assign hold_stall = active_q ? drain_hold_q :
       head_valid && head_known_q && head_hold_q && head.deliver_wait == '0 && head.write_wait == '0;
 
