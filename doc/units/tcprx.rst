@@ -557,8 +557,9 @@ hold_steer       in-order segments of a held connection go to DRAM with no
                  extents drain in order after the hold. A stop of another
                  connection then drains a held connection's extents
 hold_mid_drain   the hold rises while an extent of 9,800 bytes drains: no piece
-                 is issued after it takes effect, at most five pieces of bytes
-                 arrive, and the rest arrives after it drops
+                 is issued after it takes effect and at most five pieces of
+                 bytes arrive. Held on for 40,000 cycles it lets one to three
+                 pieces through, and the rest arrives after it drops
 hold_eight       eight connections held at once with an extent each, while
                  further segments of them and of two other connections commit
                  without waiting for an extent place

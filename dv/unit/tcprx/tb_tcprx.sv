@@ -2217,6 +2217,12 @@ module tb_tcprx;
         if (at_end != settled) fail("held connection kept delivering");
         if (at_end - at_rise > 5 * 256) fail("more than the issued pieces arrived during the hold");
         if (at_end == start + 9800) fail("the extent finished before the hold took effect");
+
+        // A hold that lasts lets one piece through every 16,384 cycles
+        repeat (40000) @(posedge clk);
+        $display("[%0t] %0d bytes let through in 40,000 held cycles", $time, deliver_next[0] - at_end);
+        if (deliver_next[0] == at_end) fail("a lasting hold let no piece through");
+        if (deliver_next[0] - at_end > 3 * 256) fail("a lasting hold let more than three pieces through");
         rx_hold[0] <= 1'b0;
         wait_idle();
         if (deliver_next[0] != start + 9800) fail("held extent not delivered after the hold");
