@@ -539,7 +539,8 @@ module cw_pdutx_lists
   // Count an answer of an open connection as it is appended, and uncount it at its pop while the
   // connection is still open under the same open count. A stop or an open starts the count afresh,
   // and the items left from before it are discarded without being uncounted.
-  assign answer_append = append && in_pool_q && is_answer(in_item_q.kind, in_item_q.status_replay) && open_q[append_conn];
+  assign answer_append = append && in_pool_q && open_q[append_conn] &&
+      is_answer(in_item_q.kind, in_item_q.status_replay);
   assign answer_pop = pop && finish.item_index >= item_index_t'(TaskCount) &&
       answer_item_q[pop_pool_index] && open_q[finish.conn] &&
       finish.item.open_count == open_count_q[finish.conn];
@@ -573,7 +574,8 @@ module cw_pdutx_lists
       end
       // An item left from four opens earlier carries the current open count again, so its pop
       // must not take the count below zero and hold the connection for good
-      if (count_down_q && count_down_conn_q == conn_t'(conn) && answer_count_next[conn] != '0) begin
+      if (count_down_q && count_down_conn_q == conn_t'(conn) &&
+          answer_count_next[conn] != '0) begin
         answer_count_next[conn] = answer_count_next[conn] - 1'b1;
       end
       if (count_clear_q && count_clear_conn_q == conn_t'(conn)) begin
