@@ -448,9 +448,11 @@ module cw_pdurx
   assign task_cmd.req_index = '0;
   assign task_cmd.req_data = '0;
 
+  logic backlog_busy;
+
   assign busy = input_count != '0 || context_busy || parse_active || parse_waiting != '0 ||
-      sub_valid || check_busy ||
-      place_busy || rx_error.valid || command_valid_q || open_state_q != OPEN_IDLE;
+      sub_valid || check_busy || place_busy || rx_error.valid || command_valid_q ||
+      open_state_q != OPEN_IDLE || backlog_busy;
 
   // Errors queued per connection, from registered pushes and pops
   localparam int unsigned ErrorCountWidth = $clog2(ErrorDepth + 1);
@@ -506,5 +508,8 @@ module cw_pdurx
   end
 
   assign error_backlog = error_backlog_q;
+
+  // Keep the clock running until a registered push or pop has reached its counter
+  assign backlog_busy = error_push_q || error_pop_q;
 
 endmodule

@@ -601,7 +601,8 @@ module cw_pdutx_lists
 
   assign answer_backlog = answer_backlog_q;
 
+  // Keep the clock running until a registered event has reached its counter
   assign busy = (|list_valid_q) || in_valid_q || pend_valid_q || step_valid_q || (|conn_busy_q) ||
-      advance_q;
+      advance_q || count_up_q || count_down_q || count_clear_q;
 
 endmodule

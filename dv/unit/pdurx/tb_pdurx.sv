@@ -537,6 +537,8 @@ module tb_pdurx;
   int  backlog_cycles = 0;
   int  backlog_pairs = 0;
   bit  errors_held = 1'b0;
+  logic                 busy_before = 1'b0;
+  logic [ConnCount-1:0] backlog_before = '0;
 
   task automatic backlog_model();
     int set_now = 0;
@@ -556,6 +558,14 @@ module tb_pdurx;
     end
     if (set_now != 0) backlog_cycles++;
     if (set_now >= 2) backlog_pairs++;
+
+    // The top level stops the unit's clock while busy and every wake input are low, so the
+    // vector may change only after a cycle with busy set
+    if (!busy_before && error_backlog != backlog_before)
+      fail($sformatf("error_backlog changed from %h to %h after a cycle without busy",
+                     backlog_before, error_backlog));
+    busy_before = busy;
+    backlog_before = error_backlog;
   endtask
 
   always @(posedge clk) begin
@@ -565,6 +575,7 @@ module tb_pdurx;
         steady_cycles[conn] = 0;
         backlog_expected[conn] = 1'b0;
       end
+      busy_before = 1'b1;
     end else begin
       backlog_model();
     end

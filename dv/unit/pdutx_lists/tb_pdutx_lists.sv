@@ -317,6 +317,19 @@ module tb_pdutx_lists;
     end
   endtask
 
+  // The top level stops the unit's clock while busy and every wake input are low, so the
+  // backlog may change only after a cycle with busy set
+  logic                 busy_before = 1'b0;
+  logic [ConnCount-1:0] backlog_before = '0;
+
+  task automatic check_gated();
+    if (!busy_before && answer_backlog != backlog_before)
+      fail($sformatf("answer_backlog changed from %h to %h after a cycle without busy",
+                     backlog_before, answer_backlog));
+    busy_before = busy;
+    backlog_before = answer_backlog;
+  endtask
+
   // Compare the backlog with the model once the count has been steady for two cycles
   task automatic check_backlog();
     for (int unsigned conn = 0; conn < ConnCount; conn++) begin
@@ -396,6 +409,7 @@ module tb_pdutx_lists;
       if (cmd_valid && cmd_ready) take_command();
       if (step_valid && step_ready) take_step();
       check_backlog();
+      check_gated();
       drive_finish();
       drive_sources();
       step_ready <= flights.size() < StepsInFlight - 1 && !chance(stall_percent);
