@@ -122,8 +122,26 @@ module tb_pdurx;
   logic busy;
   logic [ConnCount-1:0] error_backlog;
 
-  cw_pdurx u_dut (
+  // Gate the unit's clock as the top level does, on busy and the valid of every input
+  logic        dut_clk;
+  logic        dut_enable;
+  int unsigned gated_cycles = 0;
+
+  assign dut_enable = busy || rx_chunk.valid || hdr_rsp.valid || conn_cmd.valid ||
+      erl_cmd.valid || pdu_rx.rsp_valid || conn_cfg.rsp_valid || sess_cfg.rsp_valid ||
+      task_cmd.rsp_valid || dma_wr.done_valid || !rst_n;
+
+  cw_clock_gate u_gate (
       .clk        (clk),
+      .enable     (dut_enable),
+      .test_enable(1'b0),
+      .gated_clk  (dut_clk)
+  );
+
+  always @(posedge clk) if (!dut_enable) gated_cycles++;
+
+  cw_pdurx u_dut (
+      .clk        (dut_clk),
       .rst_n      (rst_n),
       .cfg        (cfg_bus),
       .busy       (busy),
@@ -1655,6 +1673,8 @@ module tb_pdurx;
       $display("[%0d] error backlog set in %0d cycles, on two connections in %0d", cycle,
                backlog_cycles, backlog_pairs);
       if (backlog_pairs < 300) fail("error backlog not seen on both connections");
+      if (gated_cycles == 0) fail("the clock was never stopped");
+      $display("[%0d] clock stopped in %0d cycles", cycle, gated_cycles);
       $display("TEST PASSED");
       $finish;
     end
@@ -1714,6 +1734,8 @@ module tb_pdurx;
     if (checked_rejects == 0) fail("no error answered by a Reject was checked");
     if (checked_firmware == 0) fail("no header went straight to firmware");
     if (backlog_cycles == 0) fail("no error backlog was seen");
+    if (gated_cycles == 0) fail("the clock was never stopped");
+    $display("[%0d] clock stopped in %0d cycles", cycle, gated_cycles);
     $display("[%0d] error backlog set in %0d cycles, on two or more connections in %0d", cycle,
              backlog_cycles, backlog_pairs);
     $display("[%0d] %0d BHSs were split over three or more chunks", cycle, three_chunk_headers);

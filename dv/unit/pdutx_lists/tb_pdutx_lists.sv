@@ -56,8 +56,23 @@ module tb_pdutx_lists;
   logic   [ConnCount-1:0] answer_backlog;
   logic                   busy;
 
+  // Gate the unit's clock as the top level does, on busy and the valid of every input
+  logic        dut_clk;
+  logic        dut_enable;
+  int unsigned gated_cycles = 0;
+
+  assign dut_enable = busy || task_valid || erl_valid || fw_valid || cmd_valid || acked_valid ||
+      finish_valid || !rst_n;
+
+  cw_clock_gate u_gate (
+      .clk        (clk),
+      .enable     (dut_enable),
+      .test_enable(1'b0),
+      .gated_clk  (dut_clk)
+  );
+
   cw_pdutx_lists u_lists (
-      .clk           (clk),
+      .clk           (dut_clk),
       .rst_n         (rst_n),
       .enable        (1'b1),
       .task_valid    (task_valid),
@@ -199,6 +214,7 @@ module tb_pdutx_lists;
   } flight_t;
 
   flight_t     flights[$];
+  bit          steps_held = 1'b0;
   conn_cmd_t   commands[$];
   int unsigned backlog_rises = 0;
   int unsigned backlog_falls = 0;
@@ -410,9 +426,10 @@ module tb_pdutx_lists;
       if (step_valid && step_ready) take_step();
       check_backlog();
       check_gated();
+      if (!dut_enable) gated_cycles++;
       drive_finish();
       drive_sources();
-      step_ready <= flights.size() < StepsInFlight - 1 && !chance(stall_percent);
+      step_ready <= flights.size() < StepsInFlight - 1 && !chance(stall_percent) && !steps_held;
     end
   end
 
@@ -524,6 +541,15 @@ module tb_pdutx_lists;
     expect_bit(1'b0, "after every item was built");
     if (fall_count.size() == 0 || fall_count[$] != AnswerHoldItems - 1)
       fail("backlog did not fall as the count went below the limit");
+
+    // The clock has stopped after the last pop, and three more echoes give no backlog
+    if (gated_cycles == 0) fail("the clock did not stop after the lists emptied");
+    steps_held = 1'b1;
+    repeat (AnswerHoldItems - 1) void'(offer(conn, TXW_PING_ECHO, SOURCE_TASK));
+    wait_appended();
+    expect_bit(1'b0, "with three echoes queued after the clock had stopped");
+    steps_held = 1'b0;
+    wait_empty(conn);
 
     // Queue answers again, then stop with them in the list
     command(conn, CONN_STOP);
@@ -648,6 +674,8 @@ module tb_pdutx_lists;
     if (!directed && backlog_rises < rise_min)
       fail($sformatf("backlog rose %0d times, fewer than %0d", backlog_rises, rise_min));
     if (!directed && clears_with_backlog == 0) fail("no stop or open met a backlog");
+    $display("tb_pdutx_lists: clock stopped in %0d cycles", gated_cycles);
+    if (gated_cycles == 0) fail("the clock was never stopped");
     if (appended == 0 || popped != appended) fail($sformatf("%0d items appended, %0d popped", appended, popped));
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
