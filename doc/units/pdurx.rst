@@ -289,7 +289,9 @@ every other connection.
 
 The unit keeps a count per connection of the queue's entries, raised at the push and lowered at
 the handshake on ``rx_error``. Both events are registered before the counters, and the bits are
-flops, so a bit follows the queue two cycles late. The vector feeds no ready of the unit.
+flops, so a bit follows the queue two cycles late. ``busy`` stays set while a registered event
+has not yet reached its counter, because the top level stops the unit's clock as soon as
+``busy`` and its wake inputs are low. The vector feeds no ready of the unit.
 
 Connection commands
 ^^^^^^^^^^^^^^^^^^^
@@ -408,7 +410,9 @@ error queue to their handshake on ``rx_error``. A run fails when a bit of ``erro
 from its count being non-zero after the count has been steady for three cycles, and the full runs
 fail unless the vector was ever set. The run ``error_backlog`` sends two refused pings on
 connection 2 and an unknown opcode on connection 4 while ``rx_error`` is not taken. Exactly those
-two bits must then stay set for 300 cycles and clear once the errors are taken.
+two bits must then stay set for 300 cycles and clear once the errors are taken. The testbench
+gates the unit's clock on ``busy`` and the valid of every input, as the top level does, and a run
+fails when the vector changes after a cycle without ``busy`` or when the clock never stopped.
 
 Not built yet
 ^^^^^^^^^^^^^

@@ -87,7 +87,8 @@ item carries. A stop or an open of the connection sets its count to zero, so the
 earlier use are discarded later without being uncounted. The count never goes below zero,
 because an item left from four opens earlier carries the current open count again. Appends,
 pops and commands are registered before the 64 counters and the bits are flops, so a bit
-follows its list two cycles late. The top level passes the vector to tcprx, which holds back
+follows its list two cycles late. ``busy`` stays set until a registered event has reached its
+counter, because the top level stops the unit's clock once ``busy`` and its wake inputs are low. The top level passes the vector to tcprx, which holds back
 the connection through its receive window.
 
 Steps and context
@@ -367,7 +368,9 @@ ring room or with an update that keeps the item. Its reference model keeps every
 order, and every step must carry the head of its connection's list, discarded exactly when the
 connection is closed or the item belongs to an earlier use. A bit of ``answer_backlog`` must equal
 whether the model's list holds ``AnswerHoldItems`` answers of the connection's current use, once
-that has been steady for two cycles. The random runs fail unless the backlog rose often enough and
+that has been steady for two cycles. The unit's clock is gated on ``busy`` and the valid of every
+input, as the top level does, and a run fails when the vector changes after a cycle without
+``busy`` or when the clock never stopped. The random runs fail unless the backlog rose often enough and
 a stop or open met a backlog, and no run may leave an item in a list for four opens.
 
 .. list-table::
@@ -378,8 +381,9 @@ a stop or open met a backlog, and no run may leave an item in a list for four op
    * - ``directed``
      - connection 3 without ring room: eleven R2Ts, Data-In, statuses, NOP-Ins and firmware PDUs
        give no backlog, three echoes and a Reject raise it, and it falls when three answers are
-       left. Then six echoes and a stop, which clears it, and an open at once with echoes of the
-       earlier use still queued, behind which three echoes give no backlog and four do
+       left. Three echoes queued after the clock has stopped give no backlog. Then six echoes and
+       a stop, which clears it, and an open at once with echoes of the earlier use still queued,
+       behind which three echoes give no backlog and four do
    * - ``seed1``
      - 3,000 items on four connections, half of them answers, a command every 300 cycles on average
    * - ``seed2``
