@@ -81,15 +81,15 @@ the four header buffers, so they are not counted either.
      - bit C is set while connection C has ``cw_pkg::AnswerHoldItems`` (4) or more of these items
        queued
 
-An item is counted as it is appended while its connection is open, and a flag per pool item
-marks it. Its pop uncounts it when the connection is still open under the open count that the
-item carries. A stop or an open of the connection sets its count to zero, so the items of an
-earlier use are discarded later without being uncounted. The count never goes below zero,
-because an item left from four opens earlier carries the current open count again. Appends,
-pops and commands are registered before the 64 counters and the bits are flops, so a bit
-follows its list two cycles late. ``busy`` stays set until a registered event has reached its
-counter, because the top level stops the unit's clock once ``busy`` and its wake inputs are low. The top level passes the vector to tcprx, which holds back
-the connection through its receive window.
+An item is counted as it is appended while its connection is open, and a flag per pool item marks
+it. Its pop uncounts it when the connection is still open under the open count that the item
+carries. A stop or an open of the connection sets its count to zero, so the items of an earlier use
+are discarded later without being uncounted. The count never goes below zero, because an item left
+from four opens earlier carries the current open count again. Appends, pops and commands are
+registered before the 64 counters and the bits are flops, so a bit follows its list two cycles late.
+``busy`` stays set until a registered event has reached its counter, because the top level stops the
+unit's clock once ``busy`` and its wake inputs are low. The top level passes the vector to tcprx,
+which holds back the connection through its receive window.
 
 Steps and context
 ^^^^^^^^^^^^^^^^^
@@ -361,17 +361,17 @@ never overflow, single allocation of pool items, one step per connection at a ti
 DataSegmentLength that matches the slot's data length, and a Reject that takes the rejected header
 of its own connection.
 
-``dv/unit/pdutx_lists`` drives ``cw_pdutx_lists`` alone on up to eight connections with work from all
-three sources, connection commands, acknowledgements with current and old open counts, and a model
-of the later stages that finishes every step in order after 1 to 20 cycles, now and then without
-ring room or with an update that keeps the item. Its reference model keeps every list in arrival
-order, and every step must carry the head of its connection's list, discarded exactly when the
-connection is closed or the item belongs to an earlier use. A bit of ``answer_backlog`` must equal
-whether the model's list holds ``AnswerHoldItems`` answers of the connection's current use, once
-that has been steady for two cycles. The unit's clock is gated on ``busy`` and the valid of every
-input, as the top level does, and a run fails when the vector changes after a cycle without
-``busy`` or when the clock never stopped. The random runs fail unless the backlog rose often enough and
-a stop or open met a backlog, and no run may leave an item in a list for four opens.
+``dv/unit/pdutx_lists`` drives ``cw_pdutx_lists`` alone on up to eight connections with work from
+all three sources, connection commands, acknowledgements with current and old open counts, and a
+model of the later stages that finishes every step in order after 1 to 20 cycles, now and then
+without ring room or with an update that keeps the item. Its reference model keeps every list in
+arrival order, and every step must carry the head of its connection's list, discarded exactly when
+the connection is closed or the item belongs to an earlier use. A bit of ``answer_backlog`` must
+equal whether the model's list holds ``AnswerHoldItems`` answers of the connection's current use,
+once that has been steady for two cycles. The unit's clock is gated on ``busy`` and the valid of
+every input, as the top level does, and a run fails when the vector changes after a cycle without
+``busy`` or when the clock never stopped. The random runs fail unless the backlog rose often enough
+and a stop or open met a backlog, and no run may leave an item in a list for four opens.
 
 .. list-table::
    :header-rows: 1
