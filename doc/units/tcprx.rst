@@ -335,9 +335,8 @@ timing differs. Two rules bound it:
 - A stop, RST or open that waits at commit for the drain to go quiet makes
   the drain ignore every hold until it has committed.
 - After the hold has stopped the drain for 16,384 cycles, one piece (or the
-  start of an extent) is let through, and the count starts again. The answers
-  behind a hold can wait on the held connection's own next bytes, so without
-  this a connection could be held for good.
+  start of an extent) is let through, and the count starts again. So a hold
+  that is never dropped cannot stop a connection for good, whatever raises it.
 
 The bit is registered at the unit's entry. The decision pipeline takes it into
 stage 2 from that register, indexed by the item's registered connection, and

@@ -168,9 +168,8 @@ module cw_tcprx_drain
     end
   end
 
-  // Let one piece through once the hold has stopped the drain for HoldWait cycles. The answers
-  // that raise a hold can wait on the held connection's own next bytes, and the hold must never
-  // stop a connection for good.
+  // Let one piece through once the hold has stopped the drain for HoldWait cycles, so a hold that
+  // is never dropped, whatever raises it, cannot stop a connection for good
   logic [HoldWaitWidth-1:0] hold_wait_q;
   logic                     hold_stall;
 
