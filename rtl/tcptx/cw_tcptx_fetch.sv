@@ -244,6 +244,10 @@ module cw_tcptx_fetch
 
   // Reserve staging space and issue the payload read, unless an early read holds the bytes
   logic use_early;
+  logic direct_valid;
+  dma_req_t direct_req;
+  logic held_valid_q;
+  dma_req_t held_req_q;
   job_t issue_job;
 
   assign space_ok = (reserved_q + (BeatCountWidth + 1)'(layout2_q.beats)) <=
@@ -252,22 +256,43 @@ module cw_tcptx_fetch
   assign early_addr = layout2_q.desc.slot.data_addr;
   assign early_end = layout2_q.early_end;
   assign use_early = layout2_q.desc.kind == SEG_DATA && layout2_q.data_phase && early_hit;
-  assign req_valid = layout2_valid_q && layout2_q.data_phase && space_ok && queue_ready &&
-      !use_early;
+  assign direct_valid = layout2_valid_q && layout2_q.data_phase && space_ok && queue_ready &&
+      !use_early && !held_valid_q;
+
+  // The job is queued as its read is presented, taken or not. A read that is not taken waits
+  // in the held register, so req_ready only loads held_valid_q and never the job queue.
   assign issue = layout2_valid_q && space_ok && queue_ready &&
-      (!layout2_q.data_phase || use_early || req_ready);
+      (!layout2_q.data_phase || use_early || !held_valid_q);
 
   always_comb begin
     issue_job = layout2_q;
     issue_job.from_early = use_early;
     issue_job.early_entry = early_hit_entry;
   end
-  assign req.addr = layout2_q.dma_addr;
-  assign req.len = layout2_q.dma_len;
-  assign req.tag = dma_tag_t'(1);
-  assign req.region = layout2_q.desc.kind == SEG_RAW ? REGION_FW_RING :
+  assign direct_req.addr = layout2_q.dma_addr;
+  assign direct_req.len = layout2_q.dma_len;
+  assign direct_req.tag = dma_tag_t'(1);
+  assign direct_req.region = layout2_q.desc.kind == SEG_RAW ? REGION_FW_RING :
       (layout2_q.desc.kind == SEG_DATA ? REGION_TASK_BUFFER : REGION_TX_RING);
-  assign req.conn = layout2_q.desc.conn;
+  assign direct_req.conn = layout2_q.desc.conn;
+
+  // Hold a presented read until it is taken
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_valid_q <= 1'b0;
+    end else begin
+      held_valid_q <= req_valid && !req_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!held_valid_q) begin
+      held_req_q <= direct_req;
+    end
+  end
+
+  assign req_valid = held_valid_q || direct_valid;
+  assign req = held_valid_q ? held_req_q : direct_req;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -683,7 +708,7 @@ module cw_tcptx_fetch
 
   assign reserved = reserved_q;
   assign idle = !layout1_valid_q && !layout2_valid_q && !queue_valid && phase_q == PH_IDLE &&
-      !write_back_busy;
+      !write_back_busy && !held_valid_q;
 
   (* unused *) logic unused;
   assign unused = ^{unused_queue_count, dma_wr.done_valid, dma_wr.done};

@@ -64,7 +64,10 @@ module cw_tcptx_slotload
 
   logic        [            2*ConnCount-1:0] valid_q;
   logic                                      head_valid;
-  logic                                      raised_q;
+  logic                                      held_valid_q;
+  addr_t                                     held_addr_q;
+  conn_t                                     held_conn_q;
+  logic                                      direct_valid;
   slot_load_t                                head;
   logic                                      pending_ready;
   logic                                      pending_valid;
@@ -89,7 +92,7 @@ module cw_tcptx_slotload
   slot_load_t                                issue_q;
   addr_t                                     issue_addr_q;
   logic                                      issue_load;
-  logic                                      issue_take;
+  logic                                      issue_move;
   logic        [    $clog2(LoadDepth+1)-1:0] unused_pending_count;
 
   // Queue load requests
@@ -110,8 +113,7 @@ module cw_tcptx_slotload
 
   // Add the ring base as a request leaves the load queue, and register the address, so no path
   // runs from the queue to the DMA port
-  assign issue_take = req_valid && req_ready;
-  assign issue_load = head_valid && (!issue_valid_q || issue_take);
+  assign issue_load = head_valid && (!issue_valid_q || issue_move);
   assign load_pop = issue_load;
 
   always_ff @(posedge clk) begin
@@ -119,7 +121,7 @@ module cw_tcptx_slotload
       issue_valid_q <= 1'b0;
     end else if (issue_load) begin
       issue_valid_q <= 1'b1;
-    end else if (issue_take) begin
+    end else if (issue_move) begin
       issue_valid_q <= 1'b0;
     end
   end
@@ -131,24 +133,35 @@ module cw_tcptx_slotload
     end
   end
 
-  // Issue a 64-byte read per slot, once no write of the connection's slots is open. A request
-  // already raised stays up when a newer slot's write opens, because its own slot was written
-  // before.
-  assign req_valid = issue_valid_q && pending_ready && (raised_q || !slot_writes[issue_q.conn]);
+  // Issue a 64-byte read per slot, once no write of the connection's slots is open. The read
+  // leaves the issue register as it is presented, and one that is not taken waits in the held
+  // register, so req_ready only loads held_valid_q. A held read stays up when a newer slot's
+  // write opens, because its own slot was written before.
+  assign direct_valid = issue_valid_q && pending_ready && !slot_writes[issue_q.conn] &&
+      !held_valid_q;
+  assign issue_move = direct_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      raised_q <= 1'b0;
+      held_valid_q <= 1'b0;
     end else begin
-      raised_q <= req_valid && !req_ready;
+      held_valid_q <= req_valid && !req_ready;
     end
   end
 
-  assign req.addr = issue_addr_q;
+  always_ff @(posedge clk) begin
+    if (!held_valid_q) begin
+      held_addr_q <= issue_addr_q;
+      held_conn_q <= issue_q.conn;
+    end
+  end
+
+  assign req_valid = held_valid_q || direct_valid;
+  assign req.addr = held_valid_q ? held_addr_q : issue_addr_q;
   assign req.len = dma_len_t'(TxSlotBytes);
   assign req.tag = '0;
   assign req.region = REGION_TX_RING;
-  assign req.conn = issue_q.conn;
+  assign req.conn = held_valid_q ? held_conn_q : issue_q.conn;
 
   cw_fifo #(
       .Width($bits(pending_t)),
@@ -156,7 +169,7 @@ module cw_tcptx_slotload
   ) u_pending_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(issue_take),
+      .push_valid(issue_move),
       .push_ready(pending_ready),
       .push_data ({issue_q.conn, issue_q.slot, issue_q.seq, issue_q.seq_is_end}),
       .pop_valid (pending_valid),
@@ -266,7 +279,7 @@ module cw_tcptx_slotload
     end
   end
 
-  assign busy = head_valid || issue_valid_q || pending_valid || write_q;
+  assign busy = head_valid || issue_valid_q || held_valid_q || pending_valid || write_q;
 
   (* unused *) logic unused;
   assign unused = ^{spare_ready_1, unused_load_count, unused_pending_count, issue_q.index};
