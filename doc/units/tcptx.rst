@@ -315,6 +315,13 @@ waits in a one-entry register with its address before it goes to dma, so no
 path runs from the configuration port to the DMA port. A slot read therefore
 leaves one cycle after it reaches the head of the load queue.
 
+The slot loader and the fetch stage each pass a read on to the port in the cycle
+it is ready and then treat it as issued. A read that the port does not take at
+once waits in a held register of its own, and the port is offered the held read
+until it is taken. No further read of that source is offered meanwhile, so reads
+still leave in order. ``dma_rd.req_ready`` therefore loads only the valid flops of
+the held registers and of the port lock, never a queue enable.
+
 Staging buffer, checksum and digests
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -1082,16 +1089,9 @@ frame record to the MAC stage                               162
 first frame beat, first Data-In byte                        175, 183
 =========================================================== =============
 
-With the early payload read, the header preparation during staging and the
-lead segment kept while a pure ACK leaves, run ``top/perf`` measures 149 cycles
-for seven of its eight samples and 163 cycles for the one whose lead segment
-waits behind a pure ACK on the port. The early read is issued at cycle 44 and
-its eight blocks are back by cycle 89. The hint still arrives at cycle 93, the
-segment takes its bytes from the early read at cycle 112, the frame record
-reaches the MAC stage at 114 and the first frame beat leaves at 141. The
-hint, which waits for both write responses of pdutx, is now the longest wait,
-so the path cannot reach 120 cycles while the hint is posted after the slot
-write completes.
+With the early payload read and the rest of the current design, ``make test``,
+run ``top/perf``, measures 115 or 116 cycles for each of its 64 samples, within
+the 120 cycles of the specification.
 
 Measured in the unit harness
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1115,10 +1115,6 @@ hint to the first MAC beat, idle connection, 4 KiB data  94 to 102 cycles
 Not built yet
 ^^^^^^^^^^^^^
 
-* The completion-to-Data-In budget. The early payload fetch holds the first
-  128 bytes of the task data by the time the hint arrives, so the wait is now
-  the hint itself, which pdutx posts after both write responses of the slot.
-  ``make test``, run ``top/perf``, measures 149 to 163 cycles against 120.
 * Lean ACK stages. The five ACK stages still carry every send context field
   that one of them reads or writes. Only the nine early fields wait in the
   held store instead, and the send decision stages and the queues around the
