@@ -133,15 +133,13 @@ fields back in as the context pipeline does.
 The send context port carries one request at a time. A pending write-back goes
 before the next read. Write-backs wait in a two-entry queue whose context words
 are in a RAM, read as the write takes the port. The compute is split so that a
-stage holds about one 32-bit add or compare. ``make synth UNIT=tcptx BUILD=build
-JOBS=1`` finds no endpoint in the ACK, pipe estimate or send decision stages with
-less than 500 ps of setup slack at WC. The closest paths of the context pipeline
-(283.0 ps) run from the last stage through the stage enable to the descriptor
-credits and the first stage. Note that this synthesis was run on the lean
-pipeline alone, before the slot cache read moved to the hold stage and before
-the NextSeg rules 1 to 3, the rescue retransmission and the slot store were
-added, and the present RTL has not been synthesized. The limits of the configuration
-(RTO, persist, keepalive, retry limits and ``tx_lead_bytes``) are taken from a
+stage holds about one 32-bit add or compare. ``make synth UNIT=tcptx JOBS=2``
+meets setup at WC with +231.1 ps, from ``m_axis_tx_tready`` to ``raw_sent``
+(5 cells). No endpoint of the ACK, pipe estimate or send decision stages and
+no path from ``dma_rd.req_ready`` has less than 500 ps of setup slack there. The
+closest endpoints of the context pipeline (+317.5 ps) are the write-back queue
+pointers behind ``tcp_tx.req_ready``. The limits of the configuration (RTO,
+persist, keepalive, retry limits and ``tx_lead_bytes``) are taken from a
 register, one cycle behind the configuration port. The last stage waits while
 the timer command queue is full, whether or not it arms a timer, so the stage
 enable never waits for the timer decision.
@@ -1119,16 +1117,6 @@ Not built yet
   that one of them reads or writes. Only the nine early fields wait in the
   held store instead, and the send decision stages and the queues around the
   pipeline are lean.
-* Timing of the recovery logic. The ACK stage holds the scoreboard merge (an
-  eight-input add of the SACKed bytes in stage 2, a compare layer after the
-  last sort layer in stage 3, two layers in stage 4), the NextSeg compares in
-  stage 5, and the send decision measures the send position against every
-  block. In ``cw_tcptx_pipe`` the second stage has a four-input add for IsLost
-  at the cursor, the third a four-input add and the last a five-input add. The
-  hold stage takes the slot cache read data straight into the entry choice, the
-  slot compare and the write of the slot store. The unit synthesis figures
-  above were measured without the NextSeg rules, the rescue and the slot cache
-  read in the hold stage, so none of these paths has a slack figure.
 * The rescue retransmission is produced by one unit run (``sack_tail``). No
   top-level run is known to produce one.
 * SACK blocks on data segments. They are always sent on a pure ACK instead.
