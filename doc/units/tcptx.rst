@@ -133,15 +133,13 @@ fields back in as the context pipeline does.
 The send context port carries one request at a time. A pending write-back goes
 before the next read. Write-backs wait in a two-entry queue whose context words
 are in a RAM, read as the write takes the port. The compute is split so that a
-stage holds about one 32-bit add or compare. ``make synth UNIT=tcptx BUILD=build
-JOBS=1`` finds no endpoint in the ACK, pipe estimate or send decision stages with
-less than 500 ps of setup slack at WC. The closest paths of the context pipeline
-(283.0 ps) run from the last stage through the stage enable to the descriptor
-credits and the first stage. Note that this synthesis was run on the lean
-pipeline alone, before the slot cache read moved to the hold stage and before
-the NextSeg rules 1 to 3, the rescue retransmission and the slot store were
-added, and the present RTL has not been synthesized. The limits of the configuration
-(RTO, persist, keepalive, retry limits and ``tx_lead_bytes``) are taken from a
+stage holds about one 32-bit add or compare. ``make synth UNIT=tcptx JOBS=2``
+meets setup at WC with +231.1 ps, from ``m_axis_tx_tready`` to ``raw_sent``
+(5 cells). No endpoint of the ACK, pipe estimate or send decision stages and
+no path from ``dma_rd.req_ready`` has less than 500 ps of setup slack there. The
+closest endpoints of the context pipeline (+317.5 ps) are the write-back queue
+pointers behind ``tcp_tx.req_ready``. The limits of the configuration (RTO,
+persist, keepalive, retry limits and ``tx_lead_bytes``) are taken from a
 register, one cycle behind the configuration port. The last stage waits while
 the timer command queue is full, whether or not it arms a timer, so the stage
 enable never waits for the timer decision.
@@ -314,6 +312,13 @@ one cycle. Both adds take ``tx_ring_base`` from a register, and the slot read
 waits in a one-entry register with its address before it goes to dma, so no
 path runs from the configuration port to the DMA port. A slot read therefore
 leaves one cycle after it reaches the head of the load queue.
+
+The slot loader and the fetch stage each pass a read on to the port in the cycle
+it is ready and then treat it as issued. A read that the port does not take at
+once waits in a held register of its own, and the port is offered the held read
+until it is taken. No further read of that source is offered meanwhile, so reads
+still leave in order. ``dma_rd.req_ready`` therefore loads only the valid flops of
+the held registers and of the port lock, never a queue enable.
 
 Staging buffer, checksum and digests
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1082,16 +1087,9 @@ frame record to the MAC stage                               162
 first frame beat, first Data-In byte                        175, 183
 =========================================================== =============
 
-With the early payload read, the header preparation during staging and the
-lead segment kept while a pure ACK leaves, run ``top/perf`` measures 149 cycles
-for seven of its eight samples and 163 cycles for the one whose lead segment
-waits behind a pure ACK on the port. The early read is issued at cycle 44 and
-its eight blocks are back by cycle 89. The hint still arrives at cycle 93, the
-segment takes its bytes from the early read at cycle 112, the frame record
-reaches the MAC stage at 114 and the first frame beat leaves at 141. The
-hint, which waits for both write responses of pdutx, is now the longest wait,
-so the path cannot reach 120 cycles while the hint is posted after the slot
-write completes.
+With the early payload read and the rest of the current design, ``make test``,
+run ``top/perf``, measures 115 or 116 cycles for each of its 64 samples, within
+the 120 cycles of the specification.
 
 Measured in the unit harness
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1115,24 +1113,10 @@ hint to the first MAC beat, idle connection, 4 KiB data  94 to 102 cycles
 Not built yet
 ^^^^^^^^^^^^^
 
-* The completion-to-Data-In budget. The early payload fetch holds the first
-  128 bytes of the task data by the time the hint arrives, so the wait is now
-  the hint itself, which pdutx posts after both write responses of the slot.
-  ``make test``, run ``top/perf``, measures 149 to 163 cycles against 120.
 * Lean ACK stages. The five ACK stages still carry every send context field
   that one of them reads or writes. Only the nine early fields wait in the
   held store instead, and the send decision stages and the queues around the
   pipeline are lean.
-* Timing of the recovery logic. The ACK stage holds the scoreboard merge (an
-  eight-input add of the SACKed bytes in stage 2, a compare layer after the
-  last sort layer in stage 3, two layers in stage 4), the NextSeg compares in
-  stage 5, and the send decision measures the send position against every
-  block. In ``cw_tcptx_pipe`` the second stage has a four-input add for IsLost
-  at the cursor, the third a four-input add and the last a five-input add. The
-  hold stage takes the slot cache read data straight into the entry choice, the
-  slot compare and the write of the slot store. The unit synthesis figures
-  above were measured without the NextSeg rules, the rescue and the slot cache
-  read in the hold stage, so none of these paths has a slack figure.
 * The rescue retransmission is produced by one unit run (``sack_tail``). No
   top-level run is known to produce one.
 * SACK blocks on data segments. They are always sent on a pure ACK instead.
