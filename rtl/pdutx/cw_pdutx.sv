@@ -29,6 +29,14 @@ module cw_pdutx
            cw_dma_wr_if.client dma_wr
 );
 
+  // Register the configuration for the build and the header reads, so that their address adders
+  // and the block size shift start at flops. Firmware changes region bases only while stopped.
+  cw_cfg_t cfg_q;
+
+  always_ff @(posedge clk) begin
+    cfg_q <= cfg.cfg;
+  end
+
   // Queue erl work, so that its ready does not depend on the kind it carries
   tx_work_t   erl_head;
   logic       erl_head_valid;
@@ -177,7 +185,7 @@ module cw_pdutx
       .pdu_valid       (fw_pdu.valid),
       .pdu_ready       (fw_pdu.ready),
       .pdu_data        (fw_pdu.data),
-      .status_ring_base(cfg.cfg.status_ring_base),
+      .status_ring_base(cfg_q.status_ring_base),
       .replay_valid    (erl_head_valid && replay_work),
       .replay_ready    (replay_ready),
       .replay_data     (erl_head),
@@ -231,7 +239,7 @@ module cw_pdutx
   cw_pdutx_build u_build (
       .clk              (clk),
       .rst_n            (rst_n),
-      .cfg              (cfg.cfg),
+      .cfg              (cfg_q),
       .bundle_valid     (bundle_valid),
       .bundle_ready     (bundle_ready),
       .bundle           (bundle),

@@ -111,8 +111,8 @@ module cw_pdutx_fwread
   end
 
   // A Reject needs no read, so it takes a buffer and the output register directly. It goes
-  // ahead of a new read, and it waits while a read finishes.
-  assign take_reject = enable && reject_valid && free_available && !done_valid_q && !last_beat;
+  // ahead of a new read and of a response beat, so that no ready depends on rd_rsp_valid.
+  assign take_reject = enable && reject_valid && free_available && !done_valid_q;
   assign reject_ready = take_reject;
 
   // Take a submission when a buffer and a pending place are free, firmware and replays in turn
@@ -194,7 +194,7 @@ module cw_pdutx_fwread
   );
 
   // Gather the beats of one header, then drop the leading bytes
-  assign rd_rsp_ready = !done_valid_q && pending_valid;
+  assign rd_rsp_ready = !done_valid_q && pending_valid && !take_reject;
   assign last_beat = rd_rsp_valid && rd_rsp_ready && rd_rsp.last;
   always_comb begin
     gathered = gather_q;

@@ -94,9 +94,21 @@ module cw_tcprx
   logic                           wait_push;
   item_t                          wait_item;
 
+  // Take init_done from a flop, so that no port reaches the context requests through it. The level
+  // rises once after reset, and no unit offers input to tcprx in the cycle it rises.
+  logic init_done_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_done_q <= 1'b0;
+    end else begin
+      init_done_q <= cfg.init_done;
+    end
+  end
+
   // Accept only with room for the item everywhere up to its commit. The FIFO
   // terms are implied by the in-flight limit and only guard against a change of it.
-  assign entry_open = rst_n && cfg.init_done && !issue_valid_q &&
+  assign entry_open = rst_n && init_done_q && !issue_valid_q &&
       in_flight_q < InFlightLimit && wait_room && rx_room && tx_room && cfg_room && side_room;
   // Keep the last place in flight for a report. A segment may wait at commit for a report place,
   // and places free only as reports enter, so without it a full pipeline can wait on itself.
