@@ -231,7 +231,13 @@ the writer posts one Reject or one status-bearing PDU every 30 to 32 cycles on a
 erl sends the rejected BHS on ``reject_header`` beside every ``TXW_REJECT`` of ``erl_work``. The
 Reject does not enter the lists directly. It goes to the header reader, which stores the BHS in a
 free header buffer without a DRAM read and passes the item on, so a Reject holds a header buffer
-from then until its commit, like a firmware PDU.
+from then until its commit, like a firmware PDU. A Reject is taken ahead of a new header read and of
+a response beat of one, so that neither ``reject_header.ready`` nor ``fw_pdu.ready`` depends on
+``dma_rd.rsp_valid`` in the same cycle. In the cycle a Reject is taken, ``dma_rd.rsp_ready`` is low.
+
+The build stage and the header reader use a copy of the configuration that is registered in the
+unit, so the region bases and the block size shifts reach their adders one cycle after they change.
+Firmware changes region bases only while the block is stopped.
 
 Task notices
 ^^^^^^^^^^^^
@@ -315,7 +321,7 @@ Not built yet
 Verification
 ^^^^^^^^^^^^
 
-The unit is tested at the top level, and three of its modules also alone. Its bound checker
+The unit is tested at the top level, and four of its modules also alone. Its bound checker
 (``dv/sva/cw_pdutx_checker.sv``) asserts stable handshakes on every output, slot-shaped DMA writes
 (or one whole status ring entry for a Reject), reader ports that never write, response queues that
 never overflow, single allocation of pool items, one step per connection at a time, a
@@ -347,6 +353,34 @@ ready.
      - 3,000 jobs on two connections, 10 % back pressure, a clear every 200 cycles on average
    * - ``busy``
      - 3,000 jobs on eight connections, an append in 90 % of the cycles, no back pressure
+
+``dv/unit/pdutx_fwread`` drives ``cw_pdutx_fwread`` alone with firmware PDUs at random DRAM
+addresses and Rejects with random headers, against a DMA model that returns each header read in
+order as 16-byte beats from the aligned address below it, with random gaps. The items are taken
+with random back pressure, and each header buffer is released a few cycles after its item. Every
+firmware item must carry the connection, flags and length of its submission and the data address
+48 bytes above it, and its header buffer must hold the 48 DRAM bytes at the submission's address.
+Every Reject item must carry the connection, task, ITT and reason of its Reject and the header that
+came with it. Items of each kind must come in the order they were taken, no item may name a header
+buffer that has not been released, no response beat may be taken in the cycle of a Reject, and no
+input may be taken before ``enable``. A run fails unless every submission and Reject has come out
+and at least one Reject was taken while a last response beat was offered.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Stimulus
+   * - ``seed1``
+     - 3,000 submissions and 1,500 Rejects, 30 % back pressure on beats and items
+   * - ``busy_reads``
+     - 3,000 submissions and 3,000 Rejects offered in 90 % and 60 % of the cycles, beats in 95 %,
+       10 % back pressure, buffers released within two cycles
+   * - ``slow_items``
+     - 2,000 submissions and 1,000 Rejects, items taken in 20 % of the cycles, buffers held up to
+       12 cycles
+   * - ``sparse_beats``
+     - 2,000 submissions and 2,000 Rejects, a beat in 25 % of the cycles, Rejects offered in 80 %
 
 ``dv/unit/pdutx_build`` drives ``cw_pdutx_build`` alone with the Data-In steps of one READ, as the
 scheduler would: each step carries the item that the previous step finished with and the

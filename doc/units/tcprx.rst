@@ -428,7 +428,9 @@ duplicate ACK (RFC 5681, section 2).
 All messages of one item are queued at its commit, so each output carries them
 in segment order. Every output may be held by its consumer. The pipeline stops
 at the commit stage until every output queue has room. No input is accepted
-while ``cfg.init_done`` is low or the unit is in reset.
+while ``cfg.init_done`` is low or the unit is in reset. The unit takes
+``init_done`` from a flop, so its first input can be taken one cycle after the
+level rises. No other unit offers tcprx input in that cycle.
 
 Reset
 ^^^^^

@@ -37,7 +37,7 @@ document and the known-issues list in `doc/` say what is not built yet.
 | PDU receive: boundaries, digests, placement, headers held apart while task answers so other connections flow | yes | `dv/unit/pdurx` |
 | Sessions and tasks: CmdSN ordering across connections, session state in RAM, task table, R2T engine, backend queues with the backend enable bit | yes | `dv/unit/task`, `dv/top/tests/multi`, `dv/top/tests/top` |
 | Requests for firmware kept in their task buffer, an 8192-byte login slot per connection, immediate pings echoed without an entry from a 16 KiB ping area per connection, two lent entries per connection for other immediate requests with data, Reject reason 0x06 when none is left or the ping area is busy, every Reject kept in the status ring with the header it carries | yes | `dv/top/tests/erl`, `dv/unit/task`, `dv/unit/pdurx`, `dv/unit/pdutx_build` |
-| PDU transmit, AXI master | yes | `dv/unit/pdutx_ack`, `dv/unit/pdutx_build`, `dv/unit/pdutx_slot`, `dv/top/tests/*` |
+| PDU transmit, AXI master | yes | `dv/unit/pdutx_ack`, `dv/unit/pdutx_build`, `dv/unit/pdutx_fwread`, `dv/unit/pdutx_slot`, `dv/top/tests/*` |
 | Error recovery: level 0; at levels 1 and 2 the Status, Data, R2T and R-Data SNACK, DataACK, the recovery R2T after a Data-Out digest error or a Data-Out gap inside a sequence, counted against MaxOutstandingR2T, and status retention until ExpStatSN; at level 2 tasks that wait with Time2Retain, connection reinstatement, and task reassignment that restarts a READ on its burst boundaries and a WRITE from ExpDataSN | in part (no recovery R2T for a skipped last Data-Out of a sequence, SNACKs only for READs on the fast path) | `dv/top/tests/top`, `dv/top/tests/erl`, `dv/unit/erl_snack`, `dv/unit/task_orphan`, `dv/unit/task_reassign` |
 | Registers, exception and event queues with header bytes, interrupt moderation, power control, statistics | yes | `dv/top/tests/fw_regs`, `dv/unit/regmap`, `dv/top/tests/multi` (power and statistics runs) |
 | Login through the exception queue, READ and WRITE over IPv4 and IPv6 with VLAN, digests, R2T parameters, random traffic, resets, AXI errors, loss, reorder and duplication both ways, up to 64 connections in 32 sessions | yes | `dv/top/tests/*` against the reference model, with tshark on both captures |
