@@ -146,6 +146,27 @@ module cw_pdutx
       .count     (cmd_count)
   );
 
+  // Queue acknowledgements, so that their ready does not depend on the connection they name
+  tx_acked_t acked_data;
+  logic      acked_valid;
+  logic      acked_ready;
+  logic [1:0] acked_count;
+
+  cw_fifo #(
+      .Width($bits(tx_acked_t)),
+      .Depth(2)
+  ) u_acked (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(tx_acked.valid),
+      .push_ready(tx_acked.ready),
+      .push_data (tx_acked.data),
+      .pop_valid (acked_valid),
+      .pop_ready (acked_ready),
+      .pop_data  (acked_data),
+      .count     (acked_count)
+  );
+
   open_count_t open_count[ConnCount];
 
   cw_pdutx_lists u_lists (
@@ -164,9 +185,9 @@ module cw_pdutx
       .cmd_valid     (cmd_valid),
       .cmd_ready     (cmd_ready),
       .cmd_data      (cmd_data),
-      .acked_valid   (tx_acked.valid),
-      .acked_ready   (tx_acked.ready),
-      .acked_data    (tx_acked.data),
+      .acked_valid   (acked_valid),
+      .acked_ready   (acked_ready),
+      .acked_data    (acked_data),
       .ack_clear     (ack_clear),
       .ack_clear_conn(ack_clear_conn),
       .open_count    (open_count),
@@ -334,7 +355,8 @@ module cw_pdutx
   assign fw_sent = fw_release && fw_counted;
 
   assign busy = lists_busy || fwread_busy || context_busy || build_busy || slot_busy ||
-      ack_busy || done_count != '0 || cmd_count != '0 || erl_count != '0;
+      ack_busy || done_count != '0 || cmd_count != '0 || erl_count != '0 ||
+      acked_count != '0;
 
 
   // Placeholder until the backlog is built

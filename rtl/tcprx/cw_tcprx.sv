@@ -106,6 +106,18 @@ module cw_tcprx
     end
   end
 
+  // Register the configuration fields, so that the expander's address adders and the
+  // decision stages start at flops. Firmware changes region bases only while stopped.
+  addr_t       reassembly_base_q;
+  logic [4:0]  reassembly_shift_q;
+  logic [31:0] delack_us_q;
+
+  always_ff @(posedge clk) begin
+    reassembly_base_q  <= cfg.cfg.reassembly_base;
+    reassembly_shift_q <= cfg.cfg.reassembly_shift;
+    delack_us_q        <= cfg.cfg.delack_us;
+  end
+
   // Accept only with room for the item everywhere up to its commit. The FIFO
   // terms are implied by the in-flight limit and only guard against a change of it.
   assign entry_open = rst_n && init_done_q && !issue_valid_q &&
@@ -458,8 +470,8 @@ module cw_tcprx
       .in_cfg          (cfg_head),
       .in_side         (side_head),
       .now_us          (time_base.data.now_us),
-      .delack_us       (cfg.cfg.delack_us),
-      .reassembly_shift(cfg.cfg.reassembly_shift),
+      .delack_us       (delack_us_q),
+      .reassembly_shift(reassembly_shift_q),
       .stage_valid     (stage_valid),
       .stage_conn      (stage_conn),
       .out_valid       (decide_valid),
@@ -652,8 +664,8 @@ module cw_tcprx
   cw_tcprx_reassembly u_reassembly (
       .clk             (clk),
       .rst_n           (rst_n),
-      .reassembly_base (cfg.cfg.reassembly_base),
-      .reassembly_shift(cfg.cfg.reassembly_shift),
+      .reassembly_base (reassembly_base_q),
+      .reassembly_shift(reassembly_shift_q),
       .job_push        (commit && decide_result.send_job && !shed),
       .job_room        (job_room),
       .job             (decide_result.job),
