@@ -593,6 +593,46 @@ broken down. ctx, task, pdurx and pdutx are over the 60,000 cells that one layou
      - -152.5 (26 failing)
      - +13.7
 
+Configuration and port path cuts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+tcprx takes ``cfg.init_done`` and its reassembly and delayed ACK settings from flops, and pdutx
+registers the configuration for its build stage and header reader, queues ``tx_acked`` in front of its
+lists and takes a Reject ahead of a header read beat. ``make synth-units UNITS="tcprx pdutx"
+SYNTH_PARALLEL=2`` on that RTL, at full size and at a load average between 8 and 11, gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Flops
+     - RAM macros
+     - Setup WC (ps)
+     - Hold BC (ps)
+   * - ``tcprx``
+     - 91,239
+     - 17,720
+     - 12,541
+     - 44
+     - -54.6 (11 failing)
+     - -62.8
+   * - ``pdutx``
+     - 145,456
+     - 25,275
+     - 27,303
+     - 17
+     - +47.9
+     - -38.3
+
+pdutx meets setup. Its worst path runs from ``pdu_tx.req_ready`` to ``fw_sent``. The failing endpoints of
+tcprx are paths from one port to another in the same cycle. Nine run from ``fs_read_data.valid`` to
+``rx_chunk.data`` through the frame store reader (12 cells), and two from ``conn_cmd.valid`` to
+``tcp_tx.req_valid`` and ``busy`` through the entry terms (-25.1 and -3.5 ps). The same target before the
+reassembly settings were registered had these paths above +17 ps and failed instead by 28.2 ps from
+``cfg.reassembly_shift`` to the walk registers of the expander.
+
 Whole design
 ~~~~~~~~~~~~
 
