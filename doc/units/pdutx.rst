@@ -309,7 +309,9 @@ Reset empties every list, the pool, the header buffers and every queue, and clea
 connection flags. No input is taken until ``init_done`` is set. The ``pdu_tx`` words are not
 cleared, because each connection must be opened again. ``busy`` is high while any list holds
 work or any step, write or notice is pending. Release lists that only wait for an
-acknowledgement do not hold ``busy``, because ``tx_acked`` wakes the unit.
+acknowledgement do not hold ``busy``, because ``tx_acked`` wakes the unit. Reports of ``tx_acked``
+wait in a queue of two in front of the lists, so that ``tx_acked.ready`` does not depend on the
+connection a report names, and a queued report holds ``busy``.
 
 Not built yet
 ^^^^^^^^^^^^^

@@ -430,7 +430,9 @@ in segment order. Every output may be held by its consumer. The pipeline stops
 at the commit stage until every output queue has room. No input is accepted
 while ``cfg.init_done`` is low or the unit is in reset. The unit takes
 ``init_done`` from a flop, so its first input can be taken one cycle after the
-level rises. No other unit offers tcprx input in that cycle.
+level rises. No other unit offers tcprx input in that cycle. The reassembly
+base and shift and ``delack_us`` are registered in the unit too, so a change of
+them reaches tcprx one cycle after the register is written.
 
 Reset
 ^^^^^
