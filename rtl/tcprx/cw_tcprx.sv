@@ -105,9 +105,33 @@ module cw_tcprx
   logic                           wait_push;
   item_t                          wait_item;
 
+  // Take init_done from a flop, so that no port reaches the context requests through it. The level
+  // rises once after reset, and no unit offers input to tcprx in the cycle it rises.
+  logic init_done_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_done_q <= 1'b0;
+    end else begin
+      init_done_q <= cfg.init_done;
+    end
+  end
+
+  // Register the configuration fields, so that the expander's address adders and the
+  // decision stages start at flops. Firmware changes region bases only while stopped.
+  addr_t       reassembly_base_q;
+  logic [4:0]  reassembly_shift_q;
+  logic [31:0] delack_us_q;
+
+  always_ff @(posedge clk) begin
+    reassembly_base_q  <= cfg.cfg.reassembly_base;
+    reassembly_shift_q <= cfg.cfg.reassembly_shift;
+    delack_us_q        <= cfg.cfg.delack_us;
+  end
+
   // Accept only with room for the item everywhere up to its commit. The FIFO
   // terms are implied by the in-flight limit and only guard against a change of it.
-  assign entry_open = rst_n && cfg.init_done && !issue_valid_q &&
+  assign entry_open = rst_n && init_done_q && !issue_valid_q &&
       in_flight_q < InFlightLimit && wait_room && rx_room && tx_room && cfg_room && side_room;
   // Keep the last place in flight for a report. A segment may wait at commit for a report place,
   // and places free only as reports enter, so without it a full pipeline can wait on itself.
@@ -457,8 +481,8 @@ module cw_tcprx
       .in_cfg          (cfg_head),
       .in_side         (side_head),
       .now_us          (time_base.data.now_us),
-      .delack_us       (cfg.cfg.delack_us),
-      .reassembly_shift(cfg.cfg.reassembly_shift),
+      .delack_us       (delack_us_q),
+      .reassembly_shift(reassembly_shift_q),
       .hold            (rx_hold_q),
       .stage_valid     (stage_valid),
       .stage_conn      (stage_conn),
@@ -666,8 +690,8 @@ module cw_tcprx
   cw_tcprx_reassembly u_reassembly (
       .clk             (clk),
       .rst_n           (rst_n),
-      .reassembly_base (cfg.cfg.reassembly_base),
-      .reassembly_shift(cfg.cfg.reassembly_shift),
+      .reassembly_base (reassembly_base_q),
+      .reassembly_shift(reassembly_shift_q),
       .hold            (rx_hold_q),
       .quiet_wait      (quiet_wait_q),
       .job_push        (commit && decide_result.send_job && !shed),
