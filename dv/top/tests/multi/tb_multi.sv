@@ -20,6 +20,7 @@ module tb_multi;
   `include "multi_receive_rate.svh"
   `include "multi_receive_stall.svh"
   `include "multi_receive_mix.svh"
+  `include "multi_flood.svh"
 
   // Pick the scenario from the run line
   initial begin : main
@@ -44,6 +45,7 @@ module tb_multi;
       "receive_rate": scenario_receive_rate();
       "receive_stall": scenario_receive_stall();
       "receive_mix": scenario_receive_mix();
+      "flood": scenario_flood();
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase
 
