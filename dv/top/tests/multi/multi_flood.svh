@@ -100,6 +100,7 @@ class flood_window_state;
   cw_tb_tcp_conn tcp;
   bit known;
   bit [31:0] right_edge;
+  bit [31:0] ack;
   int unsigned window;
   int unsigned first_window;
   int unsigned least_window;
@@ -137,6 +138,7 @@ class flood_window_watch;
     state.first_window = tcp.snd_wnd;
     state.least_window = tcp.snd_wnd;
     state.right_edge = tcp.snd_una + tcp.snd_wnd;
+    state.ack = tcp.snd_una;
     state.known = 1;
     states[tcp.local_port] = state;
   endfunction
@@ -154,7 +156,7 @@ class flood_window_watch;
     if (!from_target) begin
       if (!states.exists(segment.src_port)) return;
       state = states[segment.src_port];
-      if (state.window == 0 && segment.payload.size() == 1 && segment.seq == state.right_edge) begin
+      if (state.window == 0 && segment.payload.size() == 1 && segment.seq == state.ack) begin
         state.probes++;
         if (!state.probe_open) state.probe_at = cw_tb_time::cycle;
         state.probe_open = 1;
@@ -197,6 +199,7 @@ class flood_window_watch;
         state.longest_closed = cw_tb_time::cycle - state.closed_at;
     end
     state.window = window;
+    state.ack = segment.ack;
     state.probe_open = 0;
   endfunction
 endclass
@@ -281,6 +284,27 @@ task automatic flood_wait_pings(cw_top_link link);
   end
 endtask
 
+// Wait until the connection has little stream left to send. A connection that sends nothing for
+// the settle limit is reported and its flood ends.
+task automatic flood_wait_backlog(cw_top_link link, ref bit [31:0] cut_end, output bit stalled);
+  bit [31:0] last = link.tcp.snd_nxt;
+  int unsigned idle = 0;
+  stalled = 0;
+  while (link.tcp.send_end() - link.tcp.snd_nxt > flood_backlog) begin
+    if (flood_piece != 0) flood_cut(link.tcp, cut_end);
+    idle = link.tcp.snd_nxt == last ? idle + 1 : 0;
+    last = link.tcp.snd_nxt;
+    if (idle > flood_settle_limit) begin
+      flood_problem($sformatf("%s sent nothing for %0d cycles with %0d bytes queued",
+                              link.conn.name, flood_settle_limit,
+                              link.tcp.send_end() - link.tcp.snd_nxt));
+      stalled = 1;
+      return;
+    end
+    @(posedge clk);
+  end
+endtask
+
 // Check a finished READ or WRITE against the flash model
 function automatic void flood_check_task(cw_tb_iscsi_task entry);
   bytes_t flash;
@@ -301,11 +325,10 @@ endfunction
 task automatic flood_nops(cw_top_link link);
   bytes_t none;
   bit [31:0] cut_end = link.tcp.send_end();
+  bit stalled;
   for (int unsigned k = 0; k < flood_count; k++) begin
-    while (link.tcp.send_end() - link.tcp.snd_nxt > flood_backlog) begin
-      if (flood_piece != 0) flood_cut(link.tcp, cut_end);
-      @(posedge clk);
-    end
+    flood_wait_backlog(link, cut_end, stalled);
+    if (stalled) return;
     void'(link.session.ping(link.conn, none, 1));
     if (flood_piece != 0) flood_cut(link.tcp, cut_end);
   end
@@ -329,16 +352,20 @@ task automatic flood_refused(cw_top_link link);
   bytes_t small_data = cw_top_env::pattern_data(4, 2);
   bytes_t none;
   cw_tb_iscsi_task holder;
+  bit [31:0] cut_end = link.tcp.send_end();
+  bit stalled;
 
   // Take the ping area
   link.conn.hold_exp_stat_sn = 1;
   link.conn.held_exp_stat_sn = link.conn.exp_stat_sn;
   holder = link.session.ping(link.conn, holder_data, 1);
   flood_wait_task(holder, "holding ping");
+  if (!holder.done) return;
 
   // Send the refused pings
   for (int unsigned k = 0; k < flood_count; k++) begin
-    while (link.tcp.send_end() - link.tcp.snd_nxt > flood_backlog) @(posedge clk);
+    flood_wait_backlog(link, cut_end, stalled);
+    if (stalled) return;
     void'(link.session.ping(link.conn, small_data, 1));
   end
   flood_wait_pings(link);
@@ -353,7 +380,7 @@ endtask
 // stops reading while the R2T arrives, so the pings are queued first and the Data-Out that the
 // R2T starts goes into the stream right behind them.
 task automatic flood_write_rounds(cw_top_link link, int unsigned rounds);
-  cw_tb_rng rng = new(flood_env.seed * 131 + 7);
+  cw_tb_rng rng = new(flood_env.seed * 131 + 64'(link.index));
   cw_tb_iscsi_task entry;
   bytes_t data;
   bytes_t none;
@@ -363,7 +390,8 @@ task automatic flood_write_rounds(cw_top_link link, int unsigned rounds);
   for (int unsigned round = 0; round < rounds; round++) begin
     data = cw_top_env::pattern_data(512 * rng.range(1, 64), round * 17 + 3);
     link.conn.paused = 1;
-    entry = link.session.write(link.conn, 0, 64'h80000 + 64'(round) * 128, data);
+    entry = link.session.write(link.conn, 0, 64'h80000 + 64'(link.index) * 64'h10000 + 64'(round) * 128,
+                               data);
 
     // Wait for the R2T to sit unread in the initiator
     waited = 0;
@@ -391,7 +419,8 @@ task automatic flood_write_rounds(cw_top_link link, int unsigned rounds);
     flood_wait_task(entry, "WRITE");
     flood_wait_pings(link);
     flood_check_task(entry);
-    if (entry.done) flood_writes_checked++;
+    if (!entry.done || flood_pings.open_on(link.conn.name) > 0) return;
+    flood_writes_checked++;
   end
 endtask
 
@@ -704,6 +733,9 @@ task automatic scenario_flood();
   foreach (env.acks.failures[i]) problems.push_back(env.acks.failures[i]);
 
   // Every connection serves a READ afterwards, without a further drop
+  foreach (problems[i]) if (i < 20) $display("multi_flood: %s", problems[i]);
+  if (problems.size() > 0)
+    $fatal(1, "multi_flood: %0d problems, the first: %s", problems.size(), problems[0]);
   foreach (env.links[i]) env.read_check(env.links[i], 64'h800 + 64'(i) * 16, 8);
   line_rate_counters(env, drops_final, received_final);
   for (int reason = 0; reason < DropReasonCount; reason++) begin
