@@ -335,9 +335,8 @@ timing differs. Two rules bound it:
 - A stop, RST or open that waits at commit for the drain to go quiet makes
   the drain ignore every hold until it has committed.
 - After the hold has stopped the drain for 16,384 cycles, one piece (or the
-  start of an extent) is let through, and the count starts again. The answers
-  behind a hold can wait on the held connection's own next bytes, so without
-  this a connection could be held for good.
+  start of an extent) is let through, and the count starts again. So a hold
+  that is never dropped cannot stop a connection for good, whatever raises it.
 
 The bit is registered at the unit's entry. The decision pipeline takes it into
 stage 2 from that register, indexed by the item's registered connection, and
@@ -557,8 +556,9 @@ hold_steer       in-order segments of a held connection go to DRAM with no
                  extents drain in order after the hold. A stop of another
                  connection then drains a held connection's extents
 hold_mid_drain   the hold rises while an extent of 9,800 bytes drains: no piece
-                 is issued after it takes effect, at most five pieces of bytes
-                 arrive, and the rest arrives after it drops
+                 is issued after it takes effect and at most five pieces of
+                 bytes arrive. Held on for 40,000 cycles it lets one to three
+                 pieces through, and the rest arrives after it drops
 hold_eight       eight connections held at once with an extent each, while
                  further segments of them and of two other connections commit
                  without waiting for an extent place
