@@ -732,10 +732,12 @@ task automatic scenario_flood();
   foreach (flood_rates.problems[i]) problems.push_back(flood_rates.problems[i]);
   foreach (env.acks.failures[i]) problems.push_back(env.acks.failures[i]);
 
-  // Every connection serves a READ afterwards, without a further drop
+  // Stop here on a problem, since the READs below could wait on a stalled connection
   foreach (problems[i]) if (i < 20) $display("multi_flood: %s", problems[i]);
   if (problems.size() > 0)
     $fatal(1, "multi_flood: %0d problems, the first: %s", problems.size(), problems[0]);
+
+  // Every connection serves a READ afterwards, without a further drop
   foreach (env.links[i]) env.read_check(env.links[i], 64'h800 + 64'(i) * 16, 8);
   line_rate_counters(env, drops_final, received_final);
   for (int reason = 0; reason < DropReasonCount; reason++) begin
