@@ -46,6 +46,7 @@ module tb_loss;
   `include "loss_lead.svh"
   `include "loss_selftest.svh"
   `include "loss_holes.svh"
+  `include "loss_flood.svh"
 
   // Pick the scenario from the run line
   initial begin : main
@@ -64,6 +65,7 @@ module tb_loss;
       "lead": scenario_lead();
       "selftest": scenario_selftest();
       "holes": scenario_holes();
+      "flood": scenario_flood();
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase
     repeat (2) @(posedge clk);
