@@ -96,13 +96,12 @@ class flood_watch extends cw_tb_iscsi_observer;
     items[key(connection, item.itt)] = item;
   endfunction
 
-  // Answers leave in the order of their pings
-  local function void in_order(string connection, string name, flood_item item);
-    if (int'(item.order) < last_answered[connection]) begin
-      out_of_order++;
-      problem($sformatf("ping %s (number %0d) answered after number %0d", name, item.order,
-                        last_answered[connection]));
-    end else last_answered[connection] = item.order;
+  // Count answers that overtook the answer of an earlier ping. Echoes come from task and Rejects
+  // from erl, and RFC 7143 sets no order among the answers to immediate requests, so this is a
+  // figure and not a check.
+  local function void in_order(string connection, flood_item item);
+    if (int'(item.order) < last_answered[connection]) out_of_order++;
+    else last_answered[connection] = item.order;
   endfunction
 
   virtual function void received(string connection, cw_tb_iscsi_pdu pdu);
@@ -124,7 +123,7 @@ class flood_watch extends cw_tb_iscsi_observer;
       if (item.expected == FloodRefuse)
         problem($sformatf("ping %s of %0d bytes answered while the ping area was busy", name,
                           item.length));
-      in_order(connection, name, item);
+      in_order(connection, item);
       item.answered = 1;
       answers++;
       void'(env.placement.release_echo(env.dram, pdu.data));
@@ -176,7 +175,7 @@ class flood_watch extends cw_tb_iscsi_observer;
     if (item.expected == FloodAnswer)
       problem($sformatf("ping %s of %0d bytes refused with 0x06 while the ping area was free", name,
                         item.length));
-    in_order(connection, name, item);
+    in_order(connection, item);
     item.refused = 1;
     refusals++;
 
@@ -199,7 +198,9 @@ class flood_watch extends cw_tb_iscsi_observer;
   endfunction
 endclass
 
-// Right edge of the window the block advertises on each watched connection
+// Right edge of the window the block advertises on each watched connection. The window field is
+// the window shifted right, so the edge may fall back by less than one unit of the scale as the
+// ACK moves (RFC 7323, section 2.4). Only a step back by a whole unit or more is a shrink.
 class flood_edge extends cw_tb_frame_sink;
   cw_tb_frame_sink sink;
   int unsigned shift[bit [15:0]];
@@ -207,6 +208,7 @@ class flood_edge extends cw_tb_frame_sink;
   bit edge_seen[bit [15:0]];
   int unsigned least_window[bit [15:0]];
   int unsigned zero_windows[bit [15:0]];
+  int unsigned retracted;
   int unsigned segments;
   string problems[$];
 
@@ -224,16 +226,20 @@ class flood_edge extends cw_tb_frame_sink;
       bit [15:0] port = segment.dst_port;
       int unsigned window = int'(segment.window) << shift[port];
       bit [31:0] advertised = segment.ack + window;
+      bit [31:0] unit = 32'd1 << shift[port];
       segments++;
       if (window < least_window[port]) least_window[port] = window;
       if (window == 0) zero_windows[port]++;
       if (edge_seen[port] && cw_tb_util::seq_lt(advertised, right_edge[port])) begin
-        if (problems.size() < 20)
-          $display("loss_flood: right edge of port %0d moved left from %0d to %0d at cycle %0d",
-                   port, right_edge[port], advertised, cw_tb_time::cycle);
-        problems.push_back($sformatf(
-                           "right edge of port %0d moved left from %0d to %0d (RFC 9293, section 3.8.6.2.2)",
-                           port, right_edge[port], advertised));
+        retracted++;
+        if (right_edge[port] - advertised >= unit) begin
+          if (problems.size() < 20)
+            $display("loss_flood: right edge of port %0d moved left from %0d to %0d at cycle %0d: %s",
+                     port, right_edge[port], advertised, cw_tb_time::cycle, segment.summary());
+          problems.push_back($sformatf(
+                             "right edge of port %0d moved left from %0d to %0d (RFC 9293, section 3.8.6.2.2)",
+                             port, right_edge[port], advertised));
+        end
       end else right_edge[port] = advertised;
       edge_seen[port] = 1;
     end
@@ -253,6 +259,8 @@ cw_tb_iscsi_task flood_open[int unsigned][$];
 cw_tb_iscsi_task flood_finished[$];
 int unsigned flood_workers_done;
 int unsigned flood_bursts;
+bit flood_monitor_on;
+longint unsigned flood_refused;
 
 function automatic cw_tb_iscsi_task flood_ping(cw_top_link link, int unsigned length,
                                                int unsigned salt);
@@ -310,6 +318,14 @@ function automatic void flood_check_task(cw_tb_iscsi_task entry);
     flood_checks.problem($sformatf("WRITE ITT 0x%08x on %s left other data in flash", entry.itt,
                                    entry.conn_name));
 endfunction
+
+// Count the cycles in which the block refused a beat the MAC offered
+task automatic flood_monitor();
+  forever begin
+    @(posedge clk);
+    if (flood_monitor_on && rx_if.tvalid && !rx_if.tready) flood_refused++;
+  end
+endtask
 
 // Hold the session's output a little ahead of the initiator's sender
 task automatic flood_pace(cw_top_link link);
@@ -391,7 +407,19 @@ task automatic flood_long_worker(int unsigned count, int unsigned data_percent);
   flood_workers_done++;
 endtask
 
-// An odd factor's inverse modulo 2^32, by Newton steps
+// Check the SACK blocks and ACKs of one connection. The sender rules of the loss bench time the
+// initiator's ACKs where they leave the network, and while eight initiators flood one port the MAC
+// receive queue holds them for hundreds of microseconds, so those rules are not applied here.
+function automatic void flood_receiver(loss_probe probe, cw_top_link link);
+  loss_receiver_check receiver = new(
+      $sformatf("receiver %0d", link.port), link.port, link.tcp.ts_enabled
+  );
+  probe.receivers.push_back(receiver);
+  probe.sent.receivers.push_back(receiver);
+  probe.arrived.receivers.push_back(receiver);
+endfunction
+
+// An odd number's inverse modulo 2^32, by Newton steps
 function automatic bit [31:0] flood_inverse(bit [31:0] value);
   bit [31:0] inverse = value;
   repeat (5) inverse = inverse * (32'd2 - value * inverse);
@@ -427,6 +455,8 @@ task automatic scenario_flood();
   longint unsigned started;
   bit clean;
   bit [31:0] first_seq;
+  bit [15:0] wrap_port;
+  bit [31:0] wrap_rest;
   string problems[$];
 
   flood_mode = "reorder";
@@ -479,19 +509,19 @@ task automatic scenario_flood();
     cw_top_link link;
 
     // Set the host's connection count so the first initiator ISS lies just below 2^32. The count
-    // only varies the ISS, and its factor is odd, so every ISS can be reached.
+    // only varies the ISS. Its factor is twice an odd number, so every even offset can be reached.
     if (flood_mode == "wrap" && c == 0) begin
-      bit [15:0] port = 16'(40001 + env.connects);
-      bit [31:0] target_iss = 32'(-longint'(below_wrap));
-      bit [31:0] rest = target_iss - 32'(port) * 32'h0101_0101 - 32'h1000_0000;
-      env.host.connections_opened = rest * flood_inverse(32'h3c6e_f372);
+      wrap_port = 16'(40001 + env.connects);
+      wrap_rest = 32'(-longint'(below_wrap)) - 32'(wrap_port) * 32'h0101_0101 - 32'h1000_0000;
+      wrap_rest[0] = 1'b0;
+      env.host.connections_opened = (wrap_rest >> 1) * flood_inverse(32'h1e37_79b9);
     end
     env.open_link(link, params);
 
     // The scoreboard knows tasks by ITT alone, so each session takes its own range
     link.session.next_itt = 32'(c + 1) << 16;
     link.session.observers.push_back(flood_checks);
-    void'(probe.watch(link, 0));
+    flood_receiver(probe, link);
     edges.watch(link);
     links.push_back(link);
   end
@@ -516,6 +546,10 @@ task automatic scenario_flood();
   // Run the traffic with frames back to back
   while (!env.mac_rx.idle()) @(posedge clk);
   env.mac_rx.min_gap = 0;
+  fork
+    flood_monitor();
+  join_none
+  flood_monitor_on = 1;
   started = cw_tb_time::cycle;
   flood_workers_done = 0;
   foreach (links[i]) flood_queue.push_back(links[i]);
@@ -545,6 +579,7 @@ task automatic scenario_flood();
     @(posedge clk);
   end
   env.mac_rx.min_gap = 3;
+  flood_monitor_on = 0;
   $display("loss_flood: traffic ended after %0d cycles", cw_tb_time::cycle - started);
   repeat (20000) @(posedge clk);
 
@@ -569,10 +604,12 @@ task automatic scenario_flood();
     else if (flood_finished[k].is_read) read++;
   end
   probe.report();
-  $display("loss_flood: %0d floods, %0d pings: %0d answered, %0d refused with 0x06, %0d out of order; %0d Text requests, %0d answered; %0d WRITEs and %0d READs checked",
+  $display("loss_flood: %0d floods, %0d pings: %0d answered, %0d refused with 0x06, %0d answered after a later ping's answer; %0d Text requests, %0d answered; %0d WRITEs and %0d READs checked",
            flood_bursts, flood_checks.pings_sent, flood_checks.answers, flood_checks.refusals,
            flood_checks.out_of_order, flood_checks.texts_sent, flood_checks.texts_answered, written,
            read);
+  $display("loss_flood: %0d segments of the block watched, %0d retracted their right edge by less than a scale unit, tready low in %0d cycles",
+           edges.segments, edges.retracted, flood_refused);
   header_drops = drops[DROP_MAC_ERROR] + drops[DROP_IP_CHECKSUM] + drops[DROP_TCP_CHECKSUM] +
       drops[DROP_RUNT] + drops[DROP_OVERSIZE] + drops[DROP_FRAGMENT] + drops[DROP_BAD_HEADER];
   for (int reason = 0; reason < DropReasonCount; reason++) begin
@@ -606,6 +643,8 @@ task automatic scenario_flood();
                                  drops[DROP_PAWS] + drops[DROP_OUT_OF_WINDOW],
                                  env.network.i2t.duplicated, env.network.i2t.reordered,
                                  retransmitted, probes));
+  if (flood_refused != 0)
+    problems.push_back($sformatf("tready low in %0d cycles while the MAC offered a beat", flood_refused));
   if (paws_drops != 0)
     problems.push_back($sformatf("the initiator dropped %0d segments on PAWS", paws_drops));
 
