@@ -184,17 +184,19 @@ class flood_watch extends cw_tb_iscsi_observer;
     if (env.links[i].conn.name == connection) env.links[i].session.pings.delete(itt);
   endfunction
 
-  function bit settled(string connection, bit [31:0] itt);
-    return items.exists(key(connection, itt)) &&
-        (items[key(connection, itt)].answered || items[key(connection, itt)].refused);
+  // Pings and Text requests still owed an answer. A second answer is a problem of its own, so
+  // the counts are enough while the run waits, and the final list names what is missing.
+  function int unsigned unsettled();
+    int unsigned owed = pings_sent + texts_sent;
+    int unsigned given = answers + refusals + texts_answered;
+    return owed > given ? owed - given : 0;
   endfunction
 
-  // Pings and Text requests still owed an answer
-  function int unsigned unsettled();
-    int unsigned count = 0;
-    foreach (items[name]) if (!items[name].answered && !items[name].refused) count++;
-    foreach (texts[name]) if (!texts[name].done) count++;
-    return count;
+  function void list_unsettled();
+    foreach (items[name])
+    if (!items[name].answered && !items[name].refused)
+      problem($sformatf("ping %s of %0d bytes neither answered nor refused", name, items[name].length));
+    foreach (texts[name]) if (!texts[name].done) problem($sformatf("Text request %s not answered", name));
   endfunction
 endclass
 
@@ -319,11 +321,19 @@ function automatic void flood_check_task(cw_tb_iscsi_task entry);
                                    entry.conn_name));
 endfunction
 
-// Count the cycles in which the block refused a beat the MAC offered
+// Count the cycles in which the block refused a beat the MAC offered, and report progress
 task automatic flood_monitor();
+  longint unsigned next_report = cw_tb_time::cycle + 200000;
   forever begin
     @(posedge clk);
     if (flood_monitor_on && rx_if.tvalid && !rx_if.tready) flood_refused++;
+    if (cw_tb_time::cycle >= next_report) begin
+      next_report += 200000;
+      $display("loss_flood: cycle %0d, %0d pings sent, %0d answered, %0d refused, %0d commands done, MAC queue %0d frames",
+               cw_tb_time::cycle, flood_checks.pings_sent, flood_checks.answers,
+               flood_checks.refusals, flood_finished.size(), flood_env.mac_rx.backlog());
+      $fflush();
+    end
   end
 endtask
 
@@ -649,6 +659,7 @@ task automatic scenario_flood();
     problems.push_back($sformatf("the initiator dropped %0d segments on PAWS", paws_drops));
 
   // Every request answered as the models say, and the window never shrank
+  flood_checks.list_unsettled();
   foreach (flood_checks.problems[i]) problems.push_back(flood_checks.problems[i]);
   foreach (edges.problems[i]) problems.push_back(edges.problems[i]);
   foreach (env.acks.failures[i]) problems.push_back(env.acks.failures[i]);
