@@ -321,12 +321,42 @@ function automatic void flood_check_task(cw_tb_iscsi_task entry);
                                    entry.conn_name));
 endfunction
 
-// Count the cycles in which the block refused a beat the MAC offered, and report progress
+// Answers and completions so far, which must keep moving while any is owed
+function automatic int unsigned flood_progress();
+  return flood_checks.answers + flood_checks.refusals + flood_checks.texts_answered +
+      flood_finished.size();
+endfunction
+
+// Fail a run in which nothing is answered or completed for FloodStallCycles while requests are
+// owed, with the contexts of every connection, long before the cycle watchdog
+localparam longint unsigned FloodStallCycles = 400000;
+
+task automatic flood_stalled();
+  foreach (flood_env.links[i]) begin
+    cw_tb_tcp_conn tcp = flood_env.links[i].tcp;
+    $display("loss_flood: initiator %0d: snd_una %0d snd_nxt %0d send_end %0d snd_wnd %0d cwnd %0d, %0d timeouts, %0d probes",
+             flood_env.links[i].index, tcp.snd_una, tcp.snd_nxt, tcp.send_end(), tcp.snd_wnd,
+             tcp.cwnd, tcp.timeouts, tcp.window_probes);
+    flood_env.fw.dump_conn(flood_env.links[i].index);
+  end
+  $fatal(1, "loss_flood: %0d requests owed, no answer and no completion for %0d cycles",
+         flood_checks.unsettled(), FloodStallCycles);
+endtask
+
+// Count the cycles in which the block refused a beat the MAC offered, watch for a stall and report
+// progress
 task automatic flood_monitor();
   longint unsigned next_report = cw_tb_time::cycle + 200000;
+  int unsigned last_progress = flood_progress();
+  longint unsigned moved_at = cw_tb_time::cycle;
   forever begin
     @(posedge clk);
     if (flood_monitor_on && rx_if.tvalid && !rx_if.tready) flood_refused++;
+    if (flood_progress() != last_progress) begin
+      last_progress = flood_progress();
+      moved_at = cw_tb_time::cycle;
+    end else if (flood_checks.unsettled() > 0 && cw_tb_time::cycle > moved_at + FloodStallCycles)
+      flood_stalled();
     if (cw_tb_time::cycle >= next_report) begin
       next_report += 200000;
       $display("loss_flood: cycle %0d, %0d pings sent, %0d answered, %0d refused, %0d commands done, MAC queue %0d frames",
