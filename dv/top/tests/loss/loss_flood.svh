@@ -327,20 +327,27 @@ function automatic int unsigned flood_progress();
       flood_finished.size();
 endfunction
 
-// Fail a run in which nothing is answered or completed for FloodStallCycles while requests are
+// Fail a run in which nothing is answered or completed for flood_stall_cycles while requests are
 // owed, with the contexts of every connection, long before the cycle watchdog
-localparam longint unsigned FloodStallCycles = 400000;
+longint unsigned flood_stall_cycles = 400000;
 
 task automatic flood_stalled();
+  int unsigned counts[DropReasonCount];
   foreach (flood_env.links[i]) begin
     cw_tb_tcp_conn tcp = flood_env.links[i].tcp;
-    $display("loss_flood: initiator %0d: snd_una %0d snd_nxt %0d send_end %0d snd_wnd %0d cwnd %0d, %0d timeouts, %0d probes",
+    $display("loss_flood: initiator %0d: snd_una %0d snd_nxt %0d send_end %0d snd_wnd %0d cwnd %0d rcv_nxt %0d, %0d timeouts, %0d probes, %0d segments received, %0d out of window",
              flood_env.links[i].index, tcp.snd_una, tcp.snd_nxt, tcp.send_end(), tcp.snd_wnd,
-             tcp.cwnd, tcp.timeouts, tcp.window_probes);
+             tcp.cwnd, tcp.rcv_nxt, tcp.timeouts, tcp.window_probes, tcp.segments_received,
+             tcp.out_of_window);
     flood_env.fw.dump_conn(flood_env.links[i].index);
   end
+  read_drop_counters(flood_env, counts);
+  for (int reason = 0; reason < DropReasonCount; reason++) begin
+    drop_reason_e kind = drop_reason_e'(reason);
+    if (counts[reason] != 0) $display("loss_flood: %0d frames dropped with %s", counts[reason], kind.name());
+  end
   $fatal(1, "loss_flood: %0d requests owed, no answer and no completion for %0d cycles",
-         flood_checks.unsettled(), FloodStallCycles);
+         flood_checks.unsettled(), flood_stall_cycles);
 endtask
 
 // Count the cycles in which the block refused a beat the MAC offered, watch for a stall and report
@@ -355,7 +362,7 @@ task automatic flood_monitor();
     if (flood_progress() != last_progress) begin
       last_progress = flood_progress();
       moved_at = cw_tb_time::cycle;
-    end else if (flood_checks.unsettled() > 0 && cw_tb_time::cycle > moved_at + FloodStallCycles)
+    end else if (flood_checks.unsettled() > 0 && cw_tb_time::cycle > moved_at + flood_stall_cycles)
       flood_stalled();
     if (cw_tb_time::cycle >= next_report) begin
       next_report += 200000;
@@ -507,6 +514,7 @@ task automatic scenario_flood();
   void'($value$plusargs("data_percent=%d", data_percent));
   void'($value$plusargs("steps=%d", flood_steps));
   void'($value$plusargs("below_wrap=%d", below_wrap));
+  void'($value$plusargs("stall=%d", flood_stall_cycles));
   flood_backlog = 16000;
   env = new("loss_flood", rx_if, tx_if, axi_if, apb_if);
   flood_env = env;
