@@ -35,6 +35,10 @@ class flood_watch extends cw_tb_iscsi_observer;
   int unsigned texts_answered;
   cw_tb_iscsi_task texts[string];
 
+  // Text data sent, by session and ITT, for the check of what firmware finds in DRAM
+  int unsigned session_of[string];
+  bytes_t text_data[string];
+
   // Pings sent and the latest answered, in sending order, per connection
   int unsigned sent_count[string];
   int last_answered[string];
@@ -68,6 +72,8 @@ class flood_watch extends cw_tb_iscsi_observer;
     flood_item item;
     bit busy;
     exp_sent[connection] = pdu.word(28);
+    if (pdu.opcode() == ISCSI_TEXT_REQ)
+      text_data[$sformatf("%0d/%08x", session_of[connection], pdu.itt())] = pdu.data;
     if (!pdu.immediate() || pdu.itt() == ISCSI_RESERVED_TAG || pdu.opcode() != ISCSI_NOP_OUT)
       return;
     item = new();
@@ -197,6 +203,32 @@ class flood_watch extends cw_tb_iscsi_observer;
     if (!items[name].answered && !items[name].refused)
       problem($sformatf("ping %s of %0d bytes neither answered nor refused", name, items[name].length));
     foreach (texts[name]) if (!texts[name].done) problem($sformatf("Text request %s not answered", name));
+  endfunction
+endclass
+
+// Compares the data of each Text request that firmware finds in DRAM with the data sent
+class flood_text_check extends cw_top_fw_listener;
+  flood_watch watch;
+  cw_tb_dram dram;
+  int unsigned checked;
+
+  function new(flood_watch observer, cw_tb_dram memory);
+    watch = observer;
+    dram  = memory;
+  endfunction
+
+  virtual function void request(exception_record_t record, cw_tb_iscsi_pdu pdu);
+    string name;
+    if (record.kind != EXC_TEXT) return;
+    name = $sformatf("%0d/%08x", record.session, pdu.itt());
+    if (!watch.text_data.exists(name)) begin
+      watch.problem($sformatf("firmware got a Text request %s that was never sent", name));
+      return;
+    end
+    if (dram.read_bytes(record.data_addr, record.data_len) != watch.text_data[name])
+      watch.problem($sformatf("Text request %s: firmware finds %0d bytes that differ from the %0d sent",
+                              name, record.data_len, watch.text_data[name].size()));
+    checked++;
   endfunction
 endclass
 
@@ -484,6 +516,7 @@ task automatic scenario_flood();
   cw_top_link links[$];
   loss_probe probe;
   flood_edge edges;
+  flood_text_check text_check;
   int unsigned connections = 2;
   int unsigned pings = 4000;
   int unsigned data_percent = 10;
@@ -543,6 +576,8 @@ task automatic scenario_flood();
   edges.sink = env.mac_tx.sink;
   env.mac_tx.sink = edges;
   flood_checks = new(env);
+  text_check = new(flood_checks, env.dram);
+  env.fw.listeners.push_back(text_check);
   $display(
       "loss_flood: seed %0d, mode %s, %0d connections, %0d pings a flood (%0d%% with data), %0d steps, digests %0d, clean link %0d",
       env.seed, flood_mode, connections, pings, data_percent, flood_steps, env.policy.digests,
@@ -569,6 +604,7 @@ task automatic scenario_flood();
     // The scoreboard knows tasks by ITT alone, so each session takes its own range
     link.session.next_itt = 32'(c + 1) << 16;
     link.session.observers.push_back(flood_checks);
+    flood_checks.session_of[link.conn.name] = link.params.session;
     flood_receiver(probe, link);
     edges.watch(link);
     links.push_back(link);
@@ -652,10 +688,10 @@ task automatic scenario_flood();
     else if (flood_finished[k].is_read) read++;
   end
   probe.report();
-  $display("loss_flood: %0d floods, %0d pings: %0d answered, %0d refused with 0x06, %0d answered after a later ping's answer; %0d Text requests, %0d answered; %0d WRITEs and %0d READs checked",
+  $display("loss_flood: %0d floods, %0d pings: %0d answered, %0d refused with 0x06, %0d answered after a later ping's answer; %0d Text requests, %0d answered, %0d checked in DRAM; %0d WRITEs and %0d READs checked",
            flood_bursts, flood_checks.pings_sent, flood_checks.answers, flood_checks.refusals,
-           flood_checks.out_of_order, flood_checks.texts_sent, flood_checks.texts_answered, written,
-           read);
+           flood_checks.out_of_order, flood_checks.texts_sent, flood_checks.texts_answered,
+           text_check.checked, written, read);
   $display("loss_flood: %0d segments of the block watched, %0d retracted their right edge by less than a scale unit, tready low in %0d cycles",
            edges.segments, edges.retracted, flood_refused);
   header_drops = drops[DROP_MAC_ERROR] + drops[DROP_IP_CHECKSUM] + drops[DROP_TCP_CHECKSUM] +
@@ -709,6 +745,9 @@ task automatic scenario_flood();
   if (written == 0) problems.push_back("no WRITE was checked");
   if (flood_mode == "random" && (flood_checks.texts_sent == 0 || flood_checks.refusals == 0))
     problems.push_back("no Text request sent or no ping refused");
+  if (text_check.checked != flood_checks.texts_sent)
+    problems.push_back($sformatf("firmware checked %0d of %0d Text requests", text_check.checked,
+                                 flood_checks.texts_sent));
   if (flood_mode == "reorder" && (env.network.i2t.reordered == 0 || env.network.i2t.duplicated == 0))
     problems.push_back("the network reordered or duplicated nothing");
   if (flood_mode == "loss" && (env.network.i2t.dropped == 0 || env.network.t2i.dropped == 0))
