@@ -557,6 +557,12 @@ task automatic scenario_flood();
   env.pcap_options.push_back("--walk-iscsi");
   env.pcap_options.push_back("--allow-message 'Reply header not zero'");
 
+  // The block closes the window of a flooding connection on purpose, and tshark takes the
+  // initiator's window probes for keepalives
+  env.pcap_options.push_back("--allow-zero-window");
+  env.pcap_options.push_back("--allow tcp.analysis.keep_alive");
+  env.pcap_options.push_back("--allow tcp.analysis.keep_alive_ack");
+
   // Frames wait in the MAC receive queue while the block holds the flood back, so the initiator's
   // timeout is raised as in the rate runs. The loss run keeps a shorter one to recover in time.
   env.tcp_cfg.rto_min = flood_mode == "loss" ? 200000 : 1000000;
