@@ -24,6 +24,7 @@ module tb_erl;
   `include "erl_abort.svh"
   `include "erl_share.svh"
   `include "erl_small.svh"
+  `include "erl_flood.svh"
 
   // Pick the scenario from the run line
   initial begin : main
@@ -83,6 +84,11 @@ module tb_erl;
       "small_records": scenario_small_records();
       "small_digest0": scenario_small_digest0();
       "small_residual": scenario_small_residual();
+      "flood_drop": scenario_flood_drop();
+      "flood_logout": scenario_flood_logout();
+      "flood_snack": scenario_flood_snack();
+      "flood_session_abort": scenario_flood_session_abort();
+      "flood_digest": scenario_flood_digest();
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase
 
