@@ -137,6 +137,7 @@ class flood_source;
   longint unsigned started_at;
   longint unsigned finished_at;
   int unsigned least_window = 32'hffff_ffff;
+  int unsigned first_window;
   int unsigned probes_before;
   int unsigned abandoned;
 endclass
@@ -164,6 +165,10 @@ task automatic flood_run(flood_source source);
   bytes_t data = cw_top_env::pattern_data(source.length, source.salt);
   source.started_at = cw_tb_time::cycle;
   source.probes_before = tcp.window_probes;
+  source.first_window = tcp.snd_wnd;
+  if (source.first_window <= source.held_window)
+    $fatal(1, "erl_flood: connection %0d starts with a window of %0d, at or below the held mark %0d",
+           source.link.index, source.first_window, source.held_window);
   while (!source.stop) begin
     if (source.sent < source.total && tcp.send_end() - tcp.snd_nxt < source.backlog)
       for (int k = 0; k < 16 && source.sent < source.total; k++) begin
@@ -199,8 +204,9 @@ endtask
 
 function automatic string flood_text(flood_source source);
   return $sformatf(
-      "%0d of %0d pings sent, %0d echoed, %0d refused, least window %0d, %0d cycles held back, %0d window probes",
-      source.sent, source.total, source.watch.answers, source.watch.refusals, source.least_window,
+      "%0d of %0d pings sent, %0d echoed, %0d refused, window %0d at the start and at least %0d, %0d cycles held back, %0d window probes",
+      source.sent, source.total, source.watch.answers, source.watch.refusals, source.first_window,
+      source.least_window,
       source.held_cycles, source.link.tcp.window_probes - source.probes_before);
 endfunction
 
@@ -272,6 +278,7 @@ function automatic void flood_check_source(flood_source source, ref string probl
 endfunction
 
 task automatic flood_verdict(cw_top_env env, ref string problems[$]);
+  foreach (env.acks.failures[i]) problems.push_back(env.acks.failures[i]);
   foreach (problems[i]) if (i < 20) $display("%s: %s", env.name, problems[i]);
   if (problems.size() > 0)
     $fatal(1, "%s: %0d problems, the first: %s", env.name, problems.size(), problems[0]);
@@ -280,6 +287,7 @@ endtask
 // Settings common to the floods
 task automatic flood_setup(cw_top_env env);
   env.tcp_cfg.rto_min = 1000000;
+  env.acks.defer_failures = 1;
   env.pcap_options.push_back("--allow tcp.analysis.keep_alive");
   env.pcap_options.push_back("--allow tcp.analysis.keep_alive_ack");
   env.pcap_options.push_back("--allow tcp.analysis.zero_window");
@@ -464,14 +472,15 @@ task automatic scenario_flood_snack();
   bytes_t data;
   bytes_t none;
   string problems[$];
-  int unsigned total = 240;
-  int unsigned length = 512;
+  int unsigned total = 480;
+  int unsigned length = 8;
   int unsigned run = 8;
   int unsigned resends;
   bit [31:0] first_stat_sn;
   bit found = 0;
 
   void'($value$plusargs("pings=%d", total));
+  void'($value$plusargs("length=%d", length));
   erl_start("erl_flood_snack", env, params);
   flood_setup(env);
   env.board.allow_reject = 1;
@@ -489,7 +498,7 @@ task automatic scenario_flood_snack();
 
   // Flood, losing one Reject inside the initiator
   erl.lose_opcode = ISCSI_REJECT;
-  erl.lose_skip = total / 2;
+  erl.lose_skip = total * 3 / 4;
   erl.lose_count = 1;
   flood = flood_new(env, link, total, length, 1, 32);
   env.mac_rx.min_gap = 0;
