@@ -334,7 +334,7 @@ task automatic scenario_flood_drop();
   first = flood_new(env, link, total, 0, 0, 11);
   env.mac_rx.min_gap = 0;
   flood_start(first);
-  flood_wait_held(env, first, 2000000);
+  flood_wait_held(env, first, 300000);
   if (entry.done) $fatal(1, "%s: the READ ended before the drop", env.name);
   flood_check_drops(env, "before the drop", problems);
 
@@ -389,6 +389,7 @@ task automatic scenario_flood_logout();
   string problems[$];
   int unsigned total = 2000;
   bit [31:0] last_echo = 0;
+  bit echo_seen = 0;
   longint unsigned last_arrival = 0;
 
   void'($value$plusargs("pings=%d", total));
@@ -422,7 +423,9 @@ task automatic scenario_flood_logout();
 
   // The Logout Response follows every echo in arrival and in StatSN
   foreach (flood.watch.echo_stat_sn[itt]) begin
-    if (cw_tb_util::seq_lt(last_echo, flood.watch.echo_stat_sn[itt])) last_echo = flood.watch.echo_stat_sn[itt];
+    if (!echo_seen || cw_tb_util::seq_lt(last_echo, flood.watch.echo_stat_sn[itt]))
+      last_echo = flood.watch.echo_stat_sn[itt];
+    echo_seen = 1;
     if (flood.watch.answer_arrival[itt] > last_arrival) last_arrival = flood.watch.answer_arrival[itt];
   end
   if (!flood.watch.logout_seen) problems.push_back("no Logout Response arrived on the connection");
@@ -568,7 +571,7 @@ task automatic scenario_flood_session_abort();
   int unsigned left;
   int unsigned events_before;
   string problems[$];
-  int unsigned total = 3000;
+  int unsigned total = 8000;
   bytes_t data;
 
   void'($value$plusargs("pings=%d", total));
@@ -599,7 +602,7 @@ task automatic scenario_flood_session_abort();
   foreach (kept.links[i])
     served.push_back(kept.links[i].session.read(kept.links[i].conn, 0, 64'(64'h600 + i * 64), 32));
   for (int waited = 0; !(floods[0].held && floods[1].held); waited++) begin
-    if (waited > 2000000 || floods[0].finished || floods[1].finished)
+    if (waited > 300000 || floods[0].finished || floods[1].finished)
       $fatal(1, "%s: the floods were not held back together: %s; %s", env.name, flood_text(floods[0]),
              flood_text(floods[1]));
     @(posedge clk);
@@ -696,11 +699,13 @@ task automatic scenario_flood_digest();
   cw_tb_tcp_conn tcps[$];
   bytes_t data;
   string problems[$];
-  int unsigned total = 2000;
+  int unsigned leading = 500;
+  int unsigned trailing = 1000;
   int unsigned sent_at_spoil;
   bit [63:0] lba = 64'h3000;
 
-  void'($value$plusargs("pings=%d", total));
+  void'($value$plusargs("leading=%d", leading));
+  void'($value$plusargs("trailing=%d", trailing));
   erl_start("erl_flood_digest", env, params);
   flood_setup(env);
   erl_open(env, params, link, erl, watch);
@@ -710,11 +715,12 @@ task automatic scenario_flood_digest();
   env.read_check(link, 64'h100, 8);
   repeat (20000) @(posedge clk);
 
-  // Start the flood, then the WRITE whose first solicited Data-Out is spoiled
-  flood = flood_new(env, link, total, 0, 0, 51);
+  // Start the flood, then the WRITE whose first solicited Data-Out is spoiled. The flood goes
+  // on until a given number of pings follow the Data-Out.
+  flood = flood_new(env, link, 32'h7fff_ffff, 0, 0, 51);
   env.mac_rx.min_gap = 0;
   flood_start(flood);
-  for (int waited = 0; flood.sent < total / 4; waited++) begin
+  for (int waited = 0; flood.sent < leading; waited++) begin
     if (waited > 2000000) $fatal(1, "%s: the flood was not sent: %s", env.name, flood_text(flood));
     @(posedge clk);
   end
@@ -727,11 +733,12 @@ task automatic scenario_flood_digest();
   end
   env.digests.corrupt_ppm = 0;
   sent_at_spoil = flood.sent;
-  $display("%s: Data-Out spoiled with %0d of %0d pings sent and %0d answered", env.name,
-           sent_at_spoil, total, flood.watch.answers);
-  if (flood.watch.resolved() >= sent_at_spoil || sent_at_spoil >= total)
-    problems.push_back($sformatf("the spoiled Data-Out was not inside the flood (%0d sent, %0d answered)",
-                                 sent_at_spoil, flood.watch.resolved()));
+  flood.total = sent_at_spoil + trailing;
+  $display("%s: Data-Out spoiled behind %0d pings, %0d of them answered, %0d more to follow",
+           env.name, sent_at_spoil, flood.watch.answers, trailing);
+  if (flood.watch.resolved() >= sent_at_spoil)
+    problems.push_back($sformatf("every ping ahead of the spoiled Data-Out was answered before it left (%0d)",
+                                 sent_at_spoil));
   erl_wait(env, erl, entry, 4000000, "WRITE with a spoiled Data-Out inside the flood");
   flood_wait_done(env, flood, 4000000);
   env.mac_rx.min_gap = 3;
