@@ -24,35 +24,55 @@ failures, so they do not fail CI.
      - As ``erl/reassign_full`` with 32 sessions of quota 8, whose ITTs are the session number times 65,536.
        The warm-up READ of one session is answered with TASK SET FULL, because the ITT hash folds those ITT
        bits onto the bit-reversed session number and the sessions meet in a few sets.
-   * - ``multi/receive_stall``
-     - One connection sends batches of immediate pings that are refused with Reject 0x06, far faster than
-       the Rejects can leave, while seven other connections receive 64-byte frames back to back. pdurx takes
-       no byte of any connection while its rx_error queue holds more than two errors, and the pinging
-       connection's remaining bytes are ahead of every other connection in its input. The other frames wait
-       behind them, and 621 frames are dropped as ``DROP_STORE_FULL``. 56 pings of the batches are neither
-       answered nor refused within 500,000 cycles, which fits tcprx shedding the pinging connection's payload
-       once its frame store reads have waited 4,096 cycles, so those pings wait for the initiator's
-       retransmission timeout. Every connection serves a READ afterwards without a further drop. A single batch of 112 such pings drops none (``multi/receive_stall_burst``), and
-       neither do 448 pings sent 28 every 2,000 cycles (``multi/receive_stall_paced``). Stopping only the
-       waiting connection would need its remaining bytes set aside from the input, as for a header that
-       does not end its chunk. A deeper queue only moves the limit, because the Rejects of one connection
-       leave far slower than pdurx finds errors in full segments.
-   * - ``multi/receive_stall_small``
-     - As ``multi/receive_stall`` with the pings cut into 10-byte segments, so every frame on the port is
-       64 bytes. The frame store fills, and 15,280 frames are dropped as ``DROP_STORE_FULL``. 370 pings are
-       refused and 78 are neither answered nor refused within 500,000 cycles. Frames that find the store
-       full keep only their headers, and tcprx sheds the payload of segments whose frame store reads cannot
-       be queued, so the initiator's ACKs still reach tcptx and free the transmit ring. The receive path
-       therefore recovers, and every connection serves a READ afterwards without a further drop.
+   * - ``erl/random_erl1``
+     - Level 1 with PDUs spoiled both ways. The initiator loses the status-bearing Data-In of StatSN n and
+       discards the next one (StatSN n + 1) for a data digest error, then sends a Data SNACK for the second
+       and a Status SNACK for n in one segment. The block answers the Data SNACK first, with StatSN n + 1,
+       and the initiator model, which wants StatSN without gaps, fails before the replay of n arrives. RFC
+       7143 sets no order between the answers to two SNACKs. The previous version answered the Status
+       SNACK first in this run; which change of this version moved the order has not been found.
    * - ``multi/mix_full_nops_8``
      - Full 1514-byte frames of immediate pings without data, 28 headers a frame, back to back over eight
-       connections in two sessions. Each ping asks for a NOP-In, and the answers leave far slower than the
-       frames bring them, so the receive path waits on them and 138 frames are dropped as
-       ``DROP_STORE_FULL`` (9 more as ``DROP_OUT_OF_WINDOW``) while the advertised window has room. The
-       initiator retransmits 55 segments and times out 5 times.
-   * - ``multi/mix_full_nops``
-     - As ``multi/mix_full_nops_8`` on one connection with 800 pings. 5 frames are dropped as
-       ``DROP_STORE_FULL``, none of which the initiator had to send again.
+       connections in two sessions. 255 frames are dropped as ``DROP_STORE_FULL`` within about 1,000 cycles
+       at the start of the flood, although each connection is held back once four of its echoes wait. This
+       fits the frames of all eight that were already passed to pdurx asking for more echoes than the 128
+       pool items of pdutx hold, so pdurx waits on them, but no probe has confirmed it.
+   * - ``multi/flood_nops_8``, ``multi/flood_small_8``, ``multi/flood_write_4``
+     - Floods of immediate pings on eight connections (full frames, or 64-byte frames) or on four
+       connections with WRITEs behind the pings. 237, 510 and 57 frames are dropped as ``DROP_STORE_FULL``,
+       which fits the same cause as in ``multi/mix_full_nops_8``. The initiators resend, pings and the command connections' commands wait on them
+       beyond the runs' limits of 600,000 cycles, and in ``flood_write_4`` the first WRITE of each
+       connection is not done in that time.
+   * - ``multi/flood_nops_1``, ``multi/flood_window``
+     - One connection floods pings and is held back without a drop, its window closes and reopens and every
+       probe is answered. The block takes the byte of a zero-window probe when the advertised window is zero
+       only because the window field is rounded down at the window scale, so the acknowledgement passes the
+       advertised right edge. tshark then reports a lost segment and ``check_pcap.py`` fails.
+   * - ``loss/flood_reorder``, ``loss/flood_loss``
+     - One connection floods pings beside READs and WRITEs, with frames reordered and duplicated, or 1% of
+       frames lost both ways. Answers, Rejects and data are right, but 67 (``flood_reorder``) and 45
+       (``flood_loss``) frames are dropped as ``DROP_STORE_FULL``. In ``flood_loss`` 359 frames are dropped
+       as ``DROP_OUT_OF_WINDOW`` and the run then waits on the initiators' timeouts. In the capture of a run
+       of the same scenario on the design before its last port timing changes, most such frames were pure
+       ACKs of the initiator whose sequence number lay past the block's latest right edge, which rounding
+       of the window field moves back by up to one scale unit, but inside an edge it had advertised before.
+   * - ``loss/flood_random_1``, ``loss/flood_random_2``, ``loss/flood_random_3``
+     - Random pings, Text Requests, READs, WRITEs and short floods on eight connections of a clean link.
+       168, 141 and 92 frames are dropped as ``DROP_STORE_FULL`` when several connections flood at once, and the initiators
+       then wait on their retransmission timeouts, so the runs' check that something is answered within
+       400,000 cycles fails.
+   * - ``erl/flood_session_abort``, ``erl/flood_session_abort_erl1``, ``erl_reduced/flood_session_abort``
+     - Both connections of a session flood pings at once before the session is aborted. Frames are dropped
+       as ``DROP_STORE_FULL`` while both are held back, the initiators resend, and the block sends duplicate
+       ACKs that no segment asked for.
+   * - ``erl/flood_drop``, ``erl/flood_drop_plain``, ``erl_reduced/flood_drop``
+     - A flooding connection is dropped while held back and reinstated, and a second flood follows. Every
+       answer, the reassigned READ and the second flood are right, but one frame is counted as
+       ``DROP_OUT_OF_WINDOW`` on a clean link. Which frame it is has not been found.
+   * - ``erl/flood_digest``, ``erl_reduced/flood_digest``
+     - A flood with both digests and one Data-Out whose data digest the run spoils on purpose. Every check
+       of the run passes, but the capture check's PDU walk counts the spoiled Data-Out as a problem, so the
+       run fails on its own checker.
 
 Targets
 -------
@@ -107,18 +127,17 @@ Targets
        tried
    * - clock
      - 390.625 MHz at the slow corner
-     - missed. The whole design on the RTL of the previous version, with 60 ps of setup and 40 ps of hold
-       uncertainty, maps to 1,125,332 cells and fails setup at WC by 79.9 ps on 3 endpoints, all in tcptx,
-       from the count of its acknowledgment queue through an unbuffered net of 55 loads to the counts of the
-       context pipeline (``make synth``). Every other unit's worst endpoint in that run has at least +47.0 ps
-       (task), so the paths that cross units without a flop meet the clock there. Hold at BC fails by at most
-       44.9 ps on 18,681 endpoints before hold repair, which only the layout does. This version cuts that
-       net, and tcptx alone (``make synth UNIT=tcptx``) then meets the clock on those endpoints but fails by
-       191.0 ps on two endpoints from the port ``dma_rd.req_ready``, under the 1,024 ps input delay of a
-       unit run. The task unit alone (``make synth UNIT=task``) meets setup at WC with +84.2 ps on this
-       version's RTL before its last two changes. The whole design has not been through ``make synth`` on
-       this version's RTL. The unit figures of ``make synth-units`` were taken with an ideal clock and are
-       60 ps better than they would be with the uncertainty
+     - not known for this version's final RTL. The whole design on the RTL of the previous version, with
+       60 ps of setup and 40 ps of hold uncertainty, maps to 1,129,971 cells and meets setup at WC with
+       +32.5 ps, the worst path in task, with no failing endpoint (``make synth``). Hold at BC fails by at
+       most 44.9 ps on 18,905 endpoints before hold repair, which only the layout does, and the unbuffered
+       reset net has -262.0 ps of setup, which buffering in layout must fix. This version changes tcprx,
+       pdutx, pdurx and tcptx. tcptx alone meets setup at WC with +231.1 ps (``make synth UNIT=tcptx``),
+       pdutx alone with +47.9 ps, and tcprx alone misses by 54.6 ps on 11 paths from input to output ports
+       under the 1,024 ps input and output delays of a unit run (``make synth-units UNITS="tcprx pdutx"``),
+       nine of them from ``fs_read_data.valid`` to ``rx_chunk.data`` and two from ``conn_cmd.valid``. The
+       unit figures of ``make synth-units`` before this version were taken with an ideal clock and are 60 ps
+       better than they would be with the uncertainty
    * - coverage
      - 90% of the line and branch points of every unit and of the whole RTL, and every cover point hit
      - lines and branches met by every unit and every library cell, 97.8% of line and 97.1% of branch
@@ -143,9 +162,10 @@ Targets
        pdurx context switch
      - met for streams whose requests are answered as fast as they come. rxparse takes 512 back-to-back
        64-byte frames in 4,096 cycles with no cycle refused and no drop (``make test``, run
-       ``multi/rx_line_rate``). Requests that need answers faster than the answers can leave stall the
-       shared receive path and drop frames (the runs ``multi/receive_stall``, ``multi/receive_stall_small``,
-       ``multi/mix_full_nops`` and ``multi/mix_full_nops_8`` under Failing tests). tcprx takes a segment every 4.63 cycles over 8
+       ``multi/rx_line_rate``). One connection whose requests need answers faster than they can leave is held
+       back by its window without a drop (runs ``multi/receive_stall``, ``multi/receive_stall_small``,
+       ``multi/mix_full_nops``, ``multi/flood_reject``, ``multi/flood_write``), but several connections that
+       do so at once still drop frames (``multi/mix_full_nops_8`` and the flood runs under Failing tests). tcprx takes a segment every 4.63 cycles over 8
        connections and every 3.97 cycles on one, in order and out of order (run ``tcprx/rate``). No input
        cycle is lost at a pdurx context switch (runs ``pdurx/switch`` and ``pdurx/switch_seed7``), and other
        connections' chunks flow while a header waits for task (runs ``pdurx/overlap``,
@@ -182,15 +202,30 @@ Not built yet
   kept for a drain report. Over 8 connections this costs 0.7 cycles a segment in ``tcprx/rate`` (4.63
   cycles). The interval over several connections grows with the context read latency, which was not
   measured with ``cw_ctx``.
-- pdurx stops all of its connections while its rx_error queue holds more than two errors, so a run of
-  Rejects that pdutx sends slowly stalls the receive path of every connection. At line rate with full
-  segments this drops frames of the other connections (``multi/receive_stall``), and with 64-byte frames
-  it fills the frame store until tcprx sheds payload (``multi/receive_stall_small``).
+- pdurx still stops all of its connections while its rx_error queue holds more than two errors, and while
+  task waits for room for an answer. The receive hold keeps this short for one flooding connection, but
+  the bytes already passed to pdurx when a hold rises are parsed in full, so several connections that
+  flood at once still fill the shared queues and drop frames (the flood runs under Failing tests). Setting
+  aside a waiting connection's bytes inside pdurx, or sending several answers in one segment, is not built.
+- Answers without a window slot leave at about one every 38 cycles per connection, because pdutx builds one
+  step per connection at a time and tcptx sends one segment per PDU (a probe of ``multi/mix_full_nops`` on
+  the previous version, not a make target). A held connection therefore gets echoes at that rate.
+- A hold that the drain alone waits on lets one piece of 256 bytes through every 16,384 cycles. The bound
+  was chosen without a sweep, and no run was made without it on the final RTL, so it is not known whether
+  any run still needs it.
+- The drain serves one extent at a time, so extents of other connections wait behind a held one, and a
+  connection whose newest extent is the active one waits at commit when all eight places are taken,
+  because the active extent cannot grow.
+- The block accepts bytes up to its internal right edge, which the window field rounds down at the window
+  scale, so it takes the byte of a zero-window probe while the advertised window is zero. The rounded
+  advertised right edge can also move back by up to one scale unit as rcv_nxt moves while the internal
+  edge stays, and the initiator's pure ACKs past it are dropped as ``DROP_OUT_OF_WINDOW`` with their ACK
+  information (``loss/flood_loss``).
 - tcprx sheds the payload of a segment once its frame store read has waited 4,096 cycles for room, a bound
   chosen without a sweep, and counts it as ``DROP_STORE_FULL`` like a frame that found the store full, so
   firmware cannot tell the two apart. The peer resends shed or cut data only on its retransmission timer,
-  because no duplicate ACK is sent for it. No unit run reaches the shedding (only
-  ``multi/receive_stall_small`` and ``multi/receive_stall`` do).
+  because no duplicate ACK is sent for it. No unit run reaches the shedding, and which top-level runs
+  reach it on this version was not measured.
 - tcptx's context pipeline reads its three RAMs in every cycle that the head is complete, also while the
   pipeline stalls (about 2.5 reads a pop in ``tcptx_reuse/stall_heavy``).
 - The connection table takes every set of 64 keys only with high probability. Keys chosen so that two share
@@ -261,9 +296,10 @@ Not built yet
   four segments in flight), far fewer than the frame store holds. A stall of the commit stage longer than that
   still drops frames as ``DROP_STORE_FULL`` while the store has room. The stalls found so far (a full backend
   ring, a slow pdurx, a long drain on one connection) no longer stop the commit stage.
-- The drain queue folds a new extent into a waiting one of its connection only when the queue is full. When
-  four waiting extents belong to connections that are all still draining, a further extent still waits at
-  commit. Folding is exercised by ``tcprx/drain_merge`` and ``loss/i2t_sack_only`` only.
+- The drain queue folds a new extent into a waiting one of its connection only when no place is left in the
+  queue or among the report places, and into the head only while its connection is held. When eight
+  waiting extents belong to connections that are all still draining, a further extent still waits at
+  commit. Folding is exercised by ``tcprx/drain_merge``, ``tcprx/hold_eight`` and ``loss/i2t_sack_only``.
 - tcptx runs one operation at a time per connection, about 20 cycles each. While a connection receives a
   segment every 8 cycles, its hints ride on its ACK operations and alternate with its departure reports,
   so it sends about one PDU every 40 cycles. Status PDUs that come faster than that on such a connection

@@ -123,6 +123,19 @@ to the task buffer of its entry from offset 0, with a header record in the last 
 data of a Login Request goes to the login slot of its connection. When a PDU has ended, its digest has passed and its DRAM writes have completed,
 pdurx reports the end to task.
 
+Some requests each ask for an answer PDU without taking a command window slot: an immediate ping is echoed
+by a NOP-In, and a ping that finds its ping area busy is refused with a Reject. Such answers leave one at a time
+per connection, far slower than a full frame of pings brings them. A connection whose answers back up is
+therefore held back by its own receive window. pdutx raises the connection's bit of ``answer_backlog`` while
+it has ``AnswerHoldItems`` (4) or more echoes, Rejects, Data-In replays or status replays queued, and pdurx
+raises its bit of ``error_backlog`` while the ``rx_error`` queue holds an error of it. While either bit is set,
+tcprx writes the connection's in-order bytes to its reassembly area instead of passing them to pdurx, as it does
+behind a drain, so rcv_nxt moves on and is acknowledged but the delivery pointer, and with it the advertised
+right edge, stays. The drain starts no extent and issues no piece of a held connection. The bytes that tcprx
+had passed to pdurx before the bit rose are still parsed, and their answers can still fill the shared queues
+for a while. After 16,384 cycles in which a hold alone has stopped the drain, one piece of 256 bytes is let
+through, so no hold stops a connection for good, and a stop of the connection overrides the hold.
+
 task orders commands by CmdSN per session and submits READs at once and WRITEs once all their data is placed.
 The backend reads 64-byte submission entries from the submission ring in DRAM, moves the data and writes 16-byte
 completion entries, then writes its new completion tail into the block's doorbell register. task fetches the

@@ -636,9 +636,9 @@ reassembly settings were registered had these paths above +17 ps and failed inst
 Whole design
 ~~~~~~~~~~~~
 
-``make synth JOBS=2`` of the whole design ran on the RTL of the previous version, with the engine's read
-stage, the ping area and the window share but before the changes of this version, with the clock
-uncertainty of `Constraints`_, on a machine that also ran simulations. Yosys took 3,529 s:
+``make synth JOBS=2`` of the whole design ran on the RTL of the previous version (after the tcptx context
+pipeline cut, before the receive hold and the port cuts of this version), with the clock uncertainty of
+`Constraints`_, on a machine that also ran simulations. Yosys took 3,408 s:
 
 .. list-table::
    :header-rows: 1
@@ -648,11 +648,11 @@ uncertainty of `Constraints`_, on a machine that also ran simulations. Yosys too
      - RAM macros
      - Setup WC (ps)
      - Hold BC (ps)
-   * - 1,125,332
+   * - 1,129,971
      - 261,000
      - 441
-     - -79.9 (3 failing, all in tcptx)
-     - -44.9 (18,681 failing)
+     - +32.5 (none failing)
+     - -44.9 (18,905 failing)
 
 .. list-table::
    :header-rows: 1
@@ -668,163 +668,74 @@ uncertainty of `Constraints`_, on a machine that also ran simulations. Yosys too
      - 5,115.8
      - 15
    * - dma
-     - 60,718
-     - 13,919.4
+     - 60,633
+     - 13,910.0
      - 4,149.5
      - 36
    * - erl
-     - 18,233
-     - 2,496.7
+     - 18,155
+     - 2,497.4
      - 1,190.1
      - 0
    * - fw
-     - 52,816
-     - 9,089.3
+     - 52,980
+     - 9,146.1
      - 3,331.5
      - 8
    * - pdurx
-     - 78,770
-     - 11,315.6
-     - 4,672.2
+     - 79,208
+     - 11,352.6
+     - 4,674.7
      - 5
    * - pdutx
-     - 144,285
-     - 25,114.9
-     - 9,868.5
+     - 144,067
+     - 25,132.7
+     - 9,865.6
      - 17
    * - rxparse
-     - 67,567
-     - 26,234.8
-     - 3,365.4
+     - 67,425
+     - 26,255.1
+     - 3,368.3
      - 37
    * - task
-     - 210,825
-     - 47,713.3
-     - 11,626.5
+     - 215,490
+     - 48,228.2
+     - 11,792.3
      - 79
    * - tcprx
-     - 90,258
-     - 17,639.4
-     - 4,529.3
+     - 90,828
+     - 17,662.2
+     - 4,542.8
      - 44
    * - tcptx
-     - 269,151
-     - 63,058.6
+     - 269,025
+     - 62,990.5
      - 16,671.1
      - 190
    * - timer
-     - 44,048
-     - 8,497.5
+     - 43,499
+     - 8,437.9
      - 2,300.0
      - 10
 
-fw includes its read share module (585 cells). The three failing setup endpoints start at the count of
-tcptx's acknowledgment queue (``u_acked_fifo.count``) and end at the operation count of the context
-pipeline (``u_ctxpipe.op_count_q``, -79.9 ps, 12 cells) and at the two response counts beside it (-11.5
-ps). Most of the delay is one unbuffered inverter that drives 55 loads (1,560 ps). The worst endpoint of
-task has +47.0 ps, from the window stage's mirror index to its share register (44 cells), of rxparse
-+79.3 ps, of dma +365.7 ps and of pdutx +391.8 ps, and every other unit is above +500 ps. Setup at BC has
-+944.3 ps. The paths that cross units without a flop, named under `Units as the top`_, meet the clock in
-this run. The reset net is left unbuffered and is not counted.
+fw includes its read share module (585 cells). The worst setup endpoint is in task, from the window stage's
+mirror index to its reserve start register (+32.5 ps, 40 cells). The worst endpoint of tcptx has +326.8 ps,
+of rxparse +328.0 ps, of dma +363.4 ps and of fw +456.1 ps, and every other unit is above +500 ps. Setup at
+BC has +915.8 ps. The paths that cross units without a flop, named under `Units as the top`_, meet the clock
+in this run. The reset net is left unbuffered and is not counted.
 
-Hold at BC fails on 18,681 endpoints of every unit but erl, by at most 44.9 ps, which is the 40 ps of hold
-uncertainty plus a few ps. The worst are RAM macro data inputs driven straight from an input port or a flop
-(``m_axi_rdata`` into the read buffer of dma, 0 cells). Synthesis inserts no hold buffers, so these figures
-are the input of hold repair after placement, not a result. The reset net has -1,147.1 ps of setup at WC
-before it is buffered and is not counted above.
-
-The two worst setup paths at WC of the units with the least slack, from the first table:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Slack (ps)
-     - Startpoint
-     - Endpoint
-   * - ``task``
-     - -49.5
-     - ``sess_cfg.rsp_data[114]``
-     - ``u_hdr.head_params[54]``
-   * - ``task``
-     - -27.5
-     - ``hdr_req.data[72]``
-     - ``u_hdr.u_queue.g_flops.memory[0][24]``
-   * - ``tcptx``
-     - +209.1
-     - ``u_ctxpipe.u_segment.out_work[5596]``
-     - ``u_ctxpipe.load_credit_q[2]``
-   * - ``tcptx``
-     - +213.2
-     - ``u_ctxpipe.u_segment.out_work[5596]``
-     - ``u_ctxpipe.load_credit_q[1]``
-   * - ``tcprx``
-     - +111.4
-     - ``cfg.cfg[628]``
-     - ``u_reassembly.u_expand.walk_dram_q[119]``
-   * - ``pdutx``
-     - +156.0
-     - ``tx_acked.data[17]``
-     - ``tx_acked.ready``
-   * - ``rxparse``
-     - +55.3
-     - ``conn_cfg.req_ready``
-     - ``u_record_queue.g_ram.ram_write_pointer_q[0]``
-
-Mapping time
-------------
-
-The whole-design run maps the kept units one after the other, so it takes about as long as the unit runs
-together. The Yosys step of each unit, from the unit runs above (wall clock):
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Yosys (s)
-   * - ``erl``
-     - 70
-   * - ``ctx``
-     - 142
-   * - ``tcprx``
-     - 225
-   * - ``dma``
-     - 272
-   * - ``pdutx``
-     - 218
-   * - ``fw``
-     - 332
-   * - ``timer``
-     - 372
-   * - ``pdurx``
-     - 455
-   * - ``task``
-     - 639
-   * - ``rxparse``
-     - 704
-   * - ``tcptx``
-     - 711
-
-Earlier versions did not finish the whole-design run within two hours. Most of that time went into pdutx,
-whose list heads, tails and next pointers were arrays indexed by a signal inside loops over connections, with
-up to 97 read and 96 write ports each. Yosys collects such an array as a memory with a port for every loop
-iteration, and ``memory_map`` makes every port its own multiplexer tree or write priority chain, so pdutx
-alone took 130 minutes in Yosys and mapped to 761,630 cells. Those arrays are now RAM wrappers with one read
-and one write port, and pdutx takes a few minutes.
+Hold at BC fails on 18,905 endpoints of every unit but erl, by at most 44.9 ps, which is the 40 ps of hold
+uncertainty plus a few ps. Synthesis inserts no hold buffers, so these figures are the input of hold repair
+after placement, not a result. The reset net has -262.0 ps of setup at WC before it is buffered and is not
+counted above.
 
 Misses
 ------
 
-- The whole design (``make synth``, RTL of the previous version) fails setup at WC by 79.9 ps on 3 endpoints
-  of tcptx, from the count of its acknowledgment queue to the operation and response counts of the context
-  pipeline, through the read enables of the pipeline's three RAMs (one unbuffered net with 55 loads). This
-  version reads those RAMs whenever the queue head is complete, so the net drives only the counts and
-  pointers. ``make synth UNIT=tcptx`` on this version's RTL then gives +777.5 ps at the operation count and
-  +522.1 ps on the worst path from the acknowledgment queue, but -191.0 ps on two endpoints from the port
-  ``dma_rd.req_ready`` into the job FIFO of ``u_fetch``, whose write enable drives 32 loads. The whole design
-  met that path (the unit run puts 1,024 ps of delay on every input port). The whole design has not been
-  synthesized on this version's RTL.
-- Hold at BC fails on 18,681 endpoints of the whole design by at most 44.9 ps before hold repair, which only
+- The whole design has not been synthesized on this version's RTL. tcprx alone fails setup at WC by 54.6 ps
+  on 11 paths from one port to another in the same cycle (``make synth-units UNITS="tcprx pdutx"``), under
+  the 1,024 ps input and output delays of a unit run.
+- Hold at BC fails on 18,905 endpoints of the whole design by at most 44.9 ps before hold repair, which only
   the layout does.
 - ``tcptx`` failed setup at WC by 298.5 ps (``make synth UNIT=tcptx``) before its stall was registered, on
   the path described under `tcptx context pipeline`_. In the whole design the registered stall meets the

@@ -648,6 +648,28 @@ test reaches inside the block.
        frames without a pause for 200 cycles, and at least one starts after a pause, so the rule is seen to
        apply
 
+   * - ``flood_reorder``
+     - one connection sends 6,000 immediate pings (one in ten with 1 to 1024 bytes, a WRITE after every
+       400th) at line rate with digests, beside a connection running READs and WRITEs of up to 128 blocks,
+       with 5% of frames reordered and 2% duplicated
+     - every ping answered or refused with Reject 0x06 exactly once as the ping area model decides, every
+       Reject carrying the refused header, WRITE data in flash, no drop but the duplicates' and reordered
+       copies', and the advertised right edge never moved back by a whole window scale unit
+   * - ``flood_loss``
+     - as ``flood_reorder`` with 4,000 pings, two command connections and 1% loss in both directions
+     - as above, with ``DROP_OUT_OF_WINDOW`` and ``DROP_PAWS`` at most the duplicates, retransmissions and
+       probes
+   * - ``flood_random_1``, ``flood_random_2``, ``flood_random_3``
+     - eight connections on a clean link, 40 random steps each: pings with and without data, Text Requests,
+       READs and WRITEs of 1 to 32 blocks at depth 4, and in 6% of steps a burst of 50 to 400 pings; the
+       second seed without digests, the third without timestamps
+     - every answer as the model decides, no drop counter moved, no initiator retransmission, a READ on
+       every connection at the end, no 400,000 cycles without progress while requests are owed
+   * - ``flood_wrap``
+     - a flood of 6,000 pings whose sequence numbers start 40,000 bytes below 2\ :sup:`32`, so the stream
+       crosses the wrap and the reassembly area several times
+     - as ``flood_random_1``
+
 Error recovery runs
 ~~~~~~~~~~~~~~~~~~~
 
@@ -1133,6 +1155,32 @@ named otherwise.
        session, MAC ready held low in 15% of cycles
      - every model check of the run and every command GOOD
 
+   * - ``flood_drop``, ``flood_drop_plain``
+     - level 2 (and level 0 for ``_plain``), a connection floods immediate pings until its window is held
+       back, then firmware drops it, the initiator reinstates it, a READ is reassigned and a second flood
+       follows
+     - no byte from before the drop reaches the new connection, no ping of the first flood answered on the
+       new connection, every ping of the second answered once in order, no drop counter moved, the READ
+       completes
+   * - ``flood_logout``, ``flood_logout_erl0``
+     - a flood of pings followed by a Logout Request in the same stream
+     - the Logout Response after every echo, with the StatSN after the last echo, and the connection closed
+   * - ``flood_snack``, ``flood_snack_large``
+     - level 1, a flood of pings with data refused with Reject 0x06, one Reject lost and asked for again,
+       then a Status SNACK for eight Rejects
+     - every Reject resent with its first StatSN and the refused header
+   * - ``flood_session_abort``, ``flood_session_abort_erl1``
+     - both connections of a session flood pings and are held back when firmware aborts the session, while
+       a second session runs READs
+     - resets on the aborted connections, the other session's commands GOOD, no drop counter moved
+   * - ``flood_digest``
+     - header and data digests, a Data-Out with a bad data digest inside a flood of pings
+     - a Reject 0x02 and a recovery R2T for the Data-Out, every ping answered, the WRITE GOOD
+
+Each ``flood_*`` run of ``erl`` also checks that the ACK checker reports nothing, that the initiator needs
+no retransmission and that a READ completes on every connection at the end. ``erl_reduced`` runs
+``flood_drop``, ``flood_logout``, ``flood_snack``, ``flood_session_abort`` and ``flood_digest``.
+
 The random runs change PDU bytes with the network's ``corrupt_pdu_ppm`` (``+t2i_corrupt_pdu`` and
 ``+i2t_corrupt_pdu``), which patches the TCP checksum so only the data digest can catch the change. A
 change that hit a header would drop the connection, so the network is given a PDU walk
@@ -1340,6 +1388,26 @@ gets its own delay of 0 to 3000 cycles towards the block.
        bytes and asks for as many NOP-In
      - as ``mix_full_frames`` (at least 50 frames back to back on one connection), and every ping
        answered
+
+   * - ``flood_nops_1``, ``flood_nops_8``
+     - full frames of immediate pings without data at line rate, 3,000 on one connection or 1,000 on
+       each of eight connections in two sessions, while two other connections run WRITE and READ pairs
+     - no drop counter moved, no initiator retransmission, every ping answered once in order, the
+       flooding connections' windows falling and reopening, every command of the other connections done
+   * - ``flood_small_8``
+     - as ``flood_nops_8`` with 500 pings a connection in 64-byte frames of 10 stream bytes
+     - as above
+   * - ``flood_reject``
+     - pings with data that find the ping area busy on one connection, while the others receive 64-byte
+       frames back to back
+     - as above, every ping refused with Reject 0x06 carrying its header
+   * - ``flood_write``, ``flood_write_4``
+     - digests on, on one or four connections of a session a WRITE whose Data-Out follows 200 pings in the
+       same segments
+     - as above, every WRITE's data in flash
+   * - ``flood_window``
+     - 8,000 pings on one connection, the initiator probing a zero window every 2,000 cycles
+     - as above, the window closed at least once and reopened by a window update, every probe answered
 
 The throughput runs measure the steady state. They sort the completion cycles of all commands and leave out
 the first and the last two completions of every connection, so the ramp and the drain do not count. The figure

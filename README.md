@@ -30,14 +30,14 @@ document and the known-issues list in `doc/` say what is not built yet.
 | --- | --- | --- |
 | Library cells (clock gate, RAM wrappers, FIFO, CRC32C, checksum, arbiter) | yes | `dv/lib/*` |
 | Receive parsing: Ethernet, 802.1Q, IPv4, IPv6, TCP options, checksums, 4-way connection lookup in two tables, frame store | yes | `dv/top/tests/top` (corpus and traffic runs), `dv/top/tests/multi` (table runs), `dv/unit/rxparse_table`, `dv/unit/rxparse` |
-| TCP receive: acceptability, trimming, PAWS, RST and SYN rules, ACK decisions, four out-of-order blocks per connection with reassembly in DRAM and the drain, SACK blocks | yes | `dv/unit/tcprx`, `dv/top/tests/loss` |
+| TCP receive: acceptability, trimming, PAWS, RST and SYN rules, ACK decisions, four out-of-order blocks per connection with reassembly in DRAM and the drain, SACK blocks, a connection whose answers back up held back by its window | yes, the hold in part (several connections flooding requests at once still drop frames) | `dv/unit/tcprx`, `dv/unit/pdutx_lists`, `dv/top/tests/loss`, `dv/top/tests/multi` |
 | TCP transmit: segmentation, RTO with backoff, fast retransmit and NewReno recovery, SACK scoreboard kept across ACKs with the RFC 6675 pipe and NextSeg, limited transmit, persist and keepalive, zero window with R2Ts queued, early payload fetch | yes | `dv/unit/tcptx_recovery`, `dv/unit/tcptx_retransmit`, `dv/unit/tcptx_macpack`, `dv/top/tests/loss` |
 | Timer wheel and time base | yes | `dv/unit/timer` |
 | Context store with forwarding and init sweep | yes | `dv/unit/ctx` |
 | PDU receive: boundaries, digests, placement, headers held apart while task answers so other connections flow | yes | `dv/unit/pdurx` |
 | Sessions and tasks: CmdSN ordering across connections, session state in RAM, task table, R2T engine, backend queues with the backend enable bit | yes | `dv/unit/task`, `dv/top/tests/multi`, `dv/top/tests/top` |
 | Requests for firmware kept in their task buffer, an 8192-byte login slot per connection, immediate pings echoed without an entry from a 16 KiB ping area per connection, two lent entries per connection for other immediate requests with data, Reject reason 0x06 when none is left or the ping area is busy, every Reject kept in the status ring with the header it carries | yes | `dv/top/tests/erl`, `dv/unit/task`, `dv/unit/pdurx`, `dv/unit/pdutx_build` |
-| PDU transmit, AXI master | yes | `dv/unit/pdutx_ack`, `dv/unit/pdutx_build`, `dv/unit/pdutx_fwread`, `dv/unit/pdutx_slot`, `dv/top/tests/*` |
+| PDU transmit, AXI master | yes | `dv/unit/pdutx_ack`, `dv/unit/pdutx_build`, `dv/unit/pdutx_fwread`, `dv/unit/pdutx_lists`, `dv/unit/pdutx_slot`, `dv/top/tests/*` |
 | Error recovery: level 0; at levels 1 and 2 the Status, Data, R2T and R-Data SNACK, DataACK, the recovery R2T after a Data-Out digest error or a Data-Out gap inside a sequence, counted against MaxOutstandingR2T, and status retention until ExpStatSN; at level 2 tasks that wait with Time2Retain, connection reinstatement, and task reassignment that restarts a READ on its burst boundaries and a WRITE from ExpDataSN | in part (no recovery R2T for a skipped last Data-Out of a sequence, SNACKs only for READs on the fast path) | `dv/top/tests/top`, `dv/top/tests/erl`, `dv/unit/erl_snack`, `dv/unit/task_orphan`, `dv/unit/task_reassign` |
 | Registers, exception and event queues with header bytes, interrupt moderation, power control, statistics | yes | `dv/top/tests/fw_regs`, `dv/unit/regmap`, `dv/top/tests/multi` (power and statistics runs) |
 | Login through the exception queue, READ and WRITE over IPv4 and IPv6 with VLAN, digests, R2T parameters, random traffic, resets, AXI errors, loss, reorder and duplication both ways, up to 64 connections in 32 sessions | yes | `dv/top/tests/*` against the reference model, with tshark on both captures |
@@ -83,10 +83,10 @@ every target.
 | 4 KiB READs over 64 connections at depth 4, 1500-byte frames, backend 80 us | at least 600,000 a second | 695,313 a second, no frame dropped | `make test`, run `multi/command_rate` |
 | last Command PDU byte to backend doorbell | at most 80 cycles | missed in mid-segment: median 201, worst 206 cycles with 1056 bytes behind the Command PDU in its segment (`top/perf_mid_segment`); 74 cycles over 64 commands ending their segments, 82 with a second Command PDU behind it in its segment (`top/perf`) | `make test`, runs `top/perf` and `top/perf_mid_segment` |
 | completion doorbell to first Data-In byte | at most 120 cycles | at most 116 cycles | `make test`, run `top/perf` |
-| rxparse, 64-byte frames | one every 8 cycles | 512 frames in 4,096 cycles, none refused or dropped; requests that need answers faster than the answers can leave still drop frames (known issues, runs `multi/receive_stall*` and `multi/mix_full_nops*`) | `make test`, run `multi/rx_line_rate` |
+| rxparse, 64-byte frames | one every 8 cycles | 512 frames in 4,096 cycles, none refused or dropped; one connection whose requests need answers faster than they can leave is held back by its window without a drop (`multi/receive_stall*`, `multi/mix_full_nops`), but several doing so at once still drop frames (known issues, `multi/mix_full_nops_8` and the `flood_*` runs) | `make test`, run `multi/rx_line_rate` |
 | tcprx, one segment | at most 8 cycles | 4.63 cycles over 8 connections, 3.97 on one, in order and out of order | `make test`, run `tcprx/rate` |
 | pdurx, context switch | no lost cycle | none lost, and other connections flow while a header waits for task | `make test`, runs `pdurx/switch`, `pdurx/switch_seed7`, `pdurx/overlap` |
-| worst setup slack at WC, 2.56 ns, with 60 ps of clock uncertainty | at least 0 | missed. The whole design on the RTL of the previous version: -79.9 ps on 3 endpoints of tcptx, an unbuffered net of 55 loads into its context pipeline counts; every other unit at least +47.0 ps (`make synth`). This version cuts that net; tcptx alone then fails by 191.0 ps on two endpoints from an input port under the unit run's input delay, and task alone has +84.2 ps (`make synth UNIT=tcptx`, `make synth UNIT=task`). The final RTL has not been synthesized as a whole | `make synth`, `make synth UNIT=task`, `make synth UNIT=tcptx` |
+| worst setup slack at WC, 2.56 ns, with 60 ps of clock uncertainty | at least 0 | met on the RTL of the previous version as a whole: +32.5 ps, no failing endpoint, the worst path in task (`make synth`). On this version tcptx alone has +231.1 ps and pdutx alone +47.9 ps, and tcprx alone misses by 54.6 ps on 11 port-to-port paths under the unit run's 1,024 ps input and output delays (`make synth UNIT=tcptx`, `make synth-units UNITS="tcprx pdutx"`). The final RTL has not been synthesized as a whole | `make synth`, `make synth UNIT=tcptx`, `make synth-units` |
 | line and branch coverage of every unit | at least 90% each | every unit met (whole RTL 97.8% of line and 97.1% of branch points); 5 of 69 cover points have no hit, each listed with its reason | `make coverage` |
 | power, 64 idle connections against the READ throughput case | at most 10% | 49.4 mW against 67.2 mW, 73.5% on the previous version's netlist (missed). Every RAM macro model of the platform leaks a flat 128.9 uW, so the 350 macros of the previous version's RTL leak 45.1 mW and no change of the logic can bring the ratio below 67% | `make power` |
 | layout of every unit at reduced size | routed, no DRC, no negative slack | not reached; erl passed clock tree synthesis and global routing without violations, no unit finished detailed routing | `make pnr` |
