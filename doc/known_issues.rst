@@ -33,14 +33,17 @@ failures, so they do not fail CI.
        SNACK first in this run; which change of this version moved the order has not been found.
    * - ``multi/mix_full_nops_8``
      - Full 1514-byte frames of immediate pings without data, 28 headers a frame, back to back over eight
-       connections in two sessions. 255 frames are dropped as ``DROP_STORE_FULL`` within about 1,000 cycles
-       at the start of the flood, although each connection is held back once four of its echoes wait. This
-       fits the frames of all eight that were already passed to pdurx asking for more echoes than the 128
-       pool items of pdutx hold, so pdurx waits on them, but no probe has confirmed it.
+       connections in two sessions. 255 frames are dropped as ``DROP_STORE_FULL``. pdurx dispatches one
+       header at a time, and a probe of this run (signals sampled in the testbench, not a make target) saw
+       about one header every 19 cycles, 8 of them waiting for task's answer, with the parser waiting for an
+       answer in 60% of the cycles, at most 122 of the 128 pool items of pdutx in use and one to three
+       connections held at a time. 28 headers a frame therefore take about 530 cycles against 192 on the
+       wire, and only connections whose answers back up are held back, so the frame store fills behind the
+       others.
    * - ``multi/flood_nops_8``, ``multi/flood_small_8``, ``multi/flood_write_4``
      - Floods of immediate pings on eight connections (full frames, or 64-byte frames) or on four
        connections with WRITEs behind the pings. 237, 510 and 57 frames are dropped as ``DROP_STORE_FULL``,
-       which fits the same cause as in ``multi/mix_full_nops_8``. The initiators resend, pings and the command connections' commands wait on them
+       which fits the header rate of pdurx found in ``multi/mix_full_nops_8`` (no probe of these runs). The initiators resend, pings and the command connections' commands wait on them
        beyond the runs' limits of 600,000 cycles, and in ``flood_write_4`` the first WRITE of each
        connection is not done in that time.
    * - ``multi/flood_nops_1``, ``multi/flood_window``
@@ -202,8 +205,10 @@ Not built yet
   kept for a drain report. Over 8 connections this costs 0.7 cycles a segment in ``tcprx/rate`` (4.63
   cycles). The interval over several connections grows with the context read latency, which was not
   measured with ``cw_ctx``.
-- pdurx still stops all of its connections while its rx_error queue holds more than two errors, and while
-  task waits for room for an answer. The receive hold keeps this short for one flooding connection, but
+- pdurx dispatches one header at a time, about 19 cycles a header with task's answer (probe of
+  ``multi/mix_full_nops_8``), so a stream of PDUs shorter than about 150 bytes arrives faster than pdurx
+  takes it, and the receive hold does not react to that. pdurx also still stops all of its connections
+  while its rx_error queue holds more than two errors, and while task waits for room for an answer. The receive hold keeps this short for one flooding connection, but
   the bytes already passed to pdurx when a hold rises are parsed in full, so several connections that
   flood at once still fill the shared queues and drop frames (the flood runs under Failing tests). Setting
   aside a waiting connection's bytes inside pdurx, or sending several answers in one segment, is not built.
