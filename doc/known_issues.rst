@@ -30,7 +30,7 @@ failures, so they do not fail CI.
        and a Status SNACK for n in one segment. The block answers the Data SNACK first, with StatSN n + 1,
        and the initiator model, which wants StatSN without gaps, fails before the replay of n arrives. RFC
        7143 sets no order between the answers to two SNACKs. The previous version answered the Status
-       SNACK first in this run; which change of this version moved the order has not been found.
+       SNACK first in this run. The run passes with the receive hold alone and fails once the port timing changes of pdutx and tcptx are added; which of those changes moves the order was not isolated.
    * - ``multi/mix_full_nops_8``
      - Full 1514-byte frames of immediate pings without data, 28 headers a frame, back to back over eight
        connections in two sessions. 255 frames are dropped as ``DROP_STORE_FULL``. pdurx dispatches one
@@ -143,7 +143,7 @@ Targets
        better than they would be with the uncertainty
    * - coverage
      - 90% of the line and branch points of every unit and of the whole RTL, and every cover point hit
-     - lines and branches met by every unit and every library cell, 97.8% of line and 97.1% of branch
+     - lines and branches met by every unit and every library cell, 97.8% of line and 97.2% of branch
        points over the whole RTL (``make coverage``). 5 of the 69 cover points have no hit. Each is listed
        with its reason in ``dv/known_coverage_misses.txt``, which ``make coverage`` reports as known misses
    * - layout
