@@ -130,17 +130,16 @@ Targets
        tried
    * - clock
      - 390.625 MHz at the slow corner
-     - not known for this version's final RTL. The whole design on the RTL of the previous version, with
-       60 ps of setup and 40 ps of hold uncertainty, maps to 1,129,971 cells and meets setup at WC with
-       +32.5 ps, the worst path in task, with no failing endpoint (``make synth``). Hold at BC fails by at
-       most 44.9 ps on 18,905 endpoints before hold repair, which only the layout does, and the unbuffered
-       reset net has -262.0 ps of setup, which buffering in layout must fix. This version changes tcprx,
-       pdutx, pdurx and tcptx. tcptx alone meets setup at WC with +231.1 ps (``make synth UNIT=tcptx``),
-       pdutx alone with +47.9 ps, and tcprx alone misses by 54.6 ps on 11 paths from input to output ports
-       under the 1,024 ps input and output delays of a unit run (``make synth-units UNITS="tcprx pdutx"``),
-       nine of them from ``fs_read_data.valid`` to ``rx_chunk.data`` and two from ``conn_cmd.valid``. The
-       unit figures of ``make synth-units`` before this version were taken with an ideal clock and are 60 ps
-       better than they would be with the uncertainty
+     - met at synthesis. The whole design, with 60 ps of setup and 40 ps of hold uncertainty, maps to
+       1,142,939 cells and meets setup at WC with +185.0 ps, the worst path in task, with no failing endpoint
+       (``make synth``). Hold at BC fails by at most 44.9 ps on 19,362 endpoints before hold repair, which
+       only the layout does, and the unbuffered reset net has -588.6 ps of setup, which buffering in layout
+       must fix. The previous version's RTL gave +32.5 ps in the same target with task's RTL unchanged, so
+       the figure moves by about 150 ps between runs. tcprx alone misses setup at WC by 54.6 ps on 11 paths
+       from input to output ports under the 1,024 ps input and output delays of a unit run
+       (``make synth-units UNITS="tcprx pdutx"``), nine of them from ``fs_read_data.valid`` to
+       ``rx_chunk.data`` and two from ``conn_cmd.valid``, which the whole design meets. No layout has
+       confirmed any of these figures
    * - coverage
      - 90% of the line and branch points of every unit and of the whole RTL, and every cover point hit
      - lines and branches met by every unit and every library cell, 97.8% of line and 97.2% of branch
@@ -267,7 +266,8 @@ Not built yet
   needs task to find the provisional entry of an end by its connection.
 - The frame store read of a segment, its chunk beats and the read queue's head are now passed on in the
   cycle they appear when nothing is queued, so ``fs_read_req`` and ``rx_chunk`` depend combinationally on
-  the expander registers and on ``fs_read_data``. This has not been through ``make synth`` yet.
+  the expander registers and on ``fs_read_data``. These paths meet the clock in the whole design (``make synth``),
+  but tcprx alone misses by up to 54.6 ps on them under a unit run's port delays (``make synth-units``).
 - ``top/axi_error_drain`` injects the error at the top level. It checks that no byte from above the hole is
   placed and that the WRITE never reaches the backend, so it cannot tell whether a byte of the failed burst
   reached pdurx without being placed.
@@ -294,7 +294,7 @@ Not built yet
 - The halt of a stopped connection acts on frames that have not started on the MAC port. A frame whose
   first beat is offered when the stop is taken leaves whole.
 - The two entries that a connection lends to immediate requests are counted in 2 bits a connection in
-  task, and ``cw_task_window`` has not been synthesized with the count.
+  task.
 - A stop, drop or RST of one connection waits until every reassembly write and drain of tcprx has finished,
   not only those of that connection.
 - Between the MAC and the commit stage of tcprx only about a dozen frames can wait (eight frame records and
@@ -589,8 +589,7 @@ Implementation
 - An R2T sent from the pending vector of the task engine is picked a cycle before its issue, so successive
   R2Ts of one task through that vector are three cycles apart instead of two.
 - The list heads, tails and next pointers of pdutx are in RAM wrappers with one read and one write port,
-  but each wrapper is below 4,096 bits, so all of them are still flops. The whole design of this version
-  has not been synthesized (the RTL before it mapped in 5,998 s, ``make synth``).
+  but each wrapper is below 4,096 bits, so all of them are still flops.
 - The pdutx scheduler reads the list head one cycle before the item, so every step reaches the context stage
   one cycle later than before the list rewrite, and a release of the acknowledgement list takes 3 cycles.
 - The five ACK stages of tcptx still carry every send context field that one of them reads or writes. Nine

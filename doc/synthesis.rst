@@ -636,9 +636,8 @@ reassembly settings were registered had these paths above +17 ps and failed inst
 Whole design
 ~~~~~~~~~~~~
 
-``make synth JOBS=2`` of the whole design ran on the RTL of the previous version (after the tcptx context
-pipeline cut, before the receive hold and the port cuts of this version), with the clock uncertainty of
-`Constraints`_, on a machine that also ran simulations. Yosys took 3,408 s:
+``make synth JOBS=2`` of the whole design ran on this version's RTL, with the clock uncertainty of
+`Constraints`_, on a machine that also ran simulations. Yosys took 4,201 s:
 
 .. list-table::
    :header-rows: 1
@@ -648,11 +647,11 @@ pipeline cut, before the receive hold and the port cuts of this version), with t
      - RAM macros
      - Setup WC (ps)
      - Hold BC (ps)
-   * - 1,129,971
-     - 261,000
+   * - 1,142,939
+     - 263,000
      - 441
-     - +32.5 (none failing)
-     - -44.9 (18,905 failing)
+     - +185.0 (none failing)
+     - -44.9 (19,362 failing)
 
 .. list-table::
    :header-rows: 1
@@ -663,79 +662,81 @@ pipeline cut, before the receive hold and the port cuts of this version), with t
      - Flop area (um2)
      - Macros
    * - ctx
-     - 87,987
-     - 35,738.4
+     - 87,854
+     - 35,748.6
      - 5,115.8
      - 15
    * - dma
-     - 60,633
-     - 13,910.0
+     - 60,525
+     - 13,908.4
      - 4,149.5
      - 36
    * - erl
-     - 18,155
-     - 2,497.4
+     - 18,209
+     - 2,510.7
      - 1,190.1
      - 0
    * - fw
-     - 52,980
-     - 9,146.1
+     - 52,462
+     - 9,090.8
      - 3,331.5
      - 8
    * - pdurx
-     - 79,208
-     - 11,352.6
-     - 4,674.7
+     - 79,805
+     - 11,501.4
+     - 4,773.1
      - 5
    * - pdutx
-     - 144,067
-     - 25,132.7
-     - 9,865.6
+     - 150,508
+     - 25,985.5
+     - 10,216.2
      - 17
    * - rxparse
-     - 67,425
-     - 26,255.1
+     - 67,467
+     - 26,222.3
      - 3,368.3
      - 37
    * - task
-     - 215,490
-     - 48,228.2
+     - 215,531
+     - 48,235.4
      - 11,792.3
      - 79
    * - tcprx
-     - 90,828
-     - 17,662.2
-     - 4,542.8
+     - 94,535
+     - 18,161.1
+     - 4,730.5
      - 44
    * - tcptx
-     - 269,025
-     - 62,990.5
-     - 16,671.1
+     - 271,575
+     - 63,299.7
+     - 16,715.2
      - 190
    * - timer
-     - 43,499
-     - 8,437.9
+     - 43,730
+     - 8,467.0
      - 2,300.0
      - 10
 
-fw includes its read share module (585 cells). The worst setup endpoint is in task, from the window stage's
-mirror index to its reserve start register (+32.5 ps, 40 cells). The worst endpoint of tcptx has +326.8 ps,
-of rxparse +328.0 ps, of dma +363.4 ps and of fw +456.1 ps, and every other unit is above +500 ps. Setup at
-BC has +915.8 ps. The paths that cross units without a flop, named under `Units as the top`_, meet the clock
-in this run. The reset net is left unbuffered and is not counted.
+fw includes its read share module (585 cells). The worst setup endpoints are in task, from a record macro's
+read data to the task mirror flops (+185.0 ps, 41 cells). The worst endpoint of dma has +381.1 ps, of
+rxparse +422.9 ps and of tcptx +433.3 ps, and every other unit is above +500 ps. Setup at BC has +973.6 ps.
+The paths that cross units without a flop, named under `Units as the top`_, meet the clock in this run. The
+reset net is left unbuffered and is not counted. The same target on the RTL of the previous version, whose
+task RTL is the same, gave +32.5 ps at task's window stage (1,129,971 cells), so the worst slack moves by
+about 150 ps between runs of the flow on nearly the same netlist.
 
-Hold at BC fails on 18,905 endpoints of every unit but erl, by at most 44.9 ps, which is the 40 ps of hold
+Hold at BC fails on 19,362 endpoints of every unit but erl, by at most 44.9 ps, which is the 40 ps of hold
 uncertainty plus a few ps. Synthesis inserts no hold buffers, so these figures are the input of hold repair
-after placement, not a result. The reset net has -262.0 ps of setup at WC before it is buffered and is not
+after placement, not a result. The reset net has -588.6 ps of setup at WC before it is buffered and is not
 counted above.
 
 Misses
 ------
 
-- The whole design has not been synthesized on this version's RTL. tcprx alone fails setup at WC by 54.6 ps
+- tcprx alone fails setup at WC by 54.6 ps
   on 11 paths from one port to another in the same cycle (``make synth-units UNITS="tcprx pdutx"``), under
   the 1,024 ps input and output delays of a unit run.
-- Hold at BC fails on 18,905 endpoints of the whole design by at most 44.9 ps before hold repair, which only
+- Hold at BC fails on 19,362 endpoints of the whole design by at most 44.9 ps before hold repair, which only
   the layout does.
 - ``tcptx`` failed setup at WC by 298.5 ps (``make synth UNIT=tcptx``) before its stall was registered, on
   the path described under `tcptx context pipeline`_. In the whole design the registered stall meets the

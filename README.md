@@ -86,11 +86,10 @@ every target.
 | rxparse, 64-byte frames | one every 8 cycles | 512 frames in 4,096 cycles, none refused or dropped; one connection whose requests need answers faster than they can leave is held back by its window without a drop (`multi/receive_stall*`, `multi/mix_full_nops`), but several doing so at once still drop frames (known issues, `multi/mix_full_nops_8` and the `flood_*` runs) | `make test`, run `multi/rx_line_rate` |
 | tcprx, one segment | at most 8 cycles | 4.63 cycles over 8 connections, 3.97 on one, in order and out of order | `make test`, run `tcprx/rate` |
 | pdurx, context switch | no lost cycle | none lost, and other connections flow while a header waits for task | `make test`, runs `pdurx/switch`, `pdurx/switch_seed7`, `pdurx/overlap` |
-| worst setup slack at WC, 2.56 ns, with 60 ps of clock uncertainty | at least 0 | met on the RTL of the previous version as a whole: +32.5 ps, no failing endpoint, the worst path in task (`make synth`). On this version tcptx alone has +231.1 ps and pdutx alone +47.9 ps, and tcprx alone misses by 54.6 ps on 11 port-to-port paths under the unit run's 1,024 ps input and output delays (`make synth UNIT=tcptx`, `make synth-units UNITS="tcprx pdutx"`). The final RTL has not been synthesized as a whole | `make synth`, `make synth UNIT=tcptx`, `make synth-units` |
+| worst setup slack at WC, 2.56 ns, with 60 ps of clock uncertainty | at least 0 | met: the whole design +185.0 ps, no failing endpoint, the worst path in task (`make synth`). As units on their own, tcptx has +231.1 ps and pdutx +47.9 ps, and tcprx misses by 54.6 ps on 11 port-to-port paths under the unit run's 1,024 ps input and output delays, which the whole design meets (`make synth UNIT=tcptx`, `make synth-units UNITS="tcprx pdutx"`) | `make synth`, `make synth UNIT=tcptx`, `make synth-units` |
 | line and branch coverage of every unit | at least 90% each | every unit met (whole RTL 97.8% of line and 97.2% of branch points); 5 of 69 cover points have no hit, each listed with its reason | `make coverage` |
 | power, 64 idle connections against the READ throughput case | at most 10% | 49.4 mW against 67.2 mW, 73.5% on the previous version's netlist (missed). Every RAM macro model of the platform leaks a flat 128.9 uW, so the 350 macros of the previous version's RTL leak 45.1 mW and no change of the logic can bring the ratio below 67% | `make power` |
 | layout of every unit at reduced size | routed, no DRC, no negative slack | not reached; erl passed clock tree synthesis and global routing without violations, no unit finished detailed routing | `make pnr` |
 | netlist simulation, READ and WRITE on the reduced netlist and every control output known after reset | both pass | not run, the reduced whole-design netlist has not been made | `make netlist-sim` |
 
-Some units changed after their last synthesis, and the known-issues list names them. The whole design has not
-been synthesized on this version's final RTL. `doc/known_issues.rst` lists every miss and every failing test.
+`doc/known_issues.rst` lists every miss and every failing test.
