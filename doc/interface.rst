@@ -478,7 +478,7 @@ Connections and context
      - ``RegConnCmd``
      - command
      - bits 5:0 connection, bits 10:8 ``conn_op_e``. Sent to tcprx, tcptx, pdurx and pdutx. Refused while
-       the previous command is pending, for an op above 4, and for ``CONN_OPEN`` while four recovery
+       the previous command is pending, for an op above 5, and for ``CONN_OPEN`` while four recovery
        commands are queued. Reads back the last command
    * - 0x604
      - ``RegConnCmdStatus``
@@ -929,8 +929,8 @@ the header or data of a firmware PDU is reported with region ``REGION_CONTROL`` 
 ``REGION_TASK_BUFFER`` and its connection, which the block stops. When a connection goes down, the entries of its requests that are not SCSI commands end at once,
 at every error recovery level, because an initiator reassigns only SCSI tasks. An entry that
 firmware holds is freed when firmware completes it, so firmware completes every entry it was
-given, also after the down event. From the stop on, no segment leaves the connection apart from the RST of a drop, frames that were
-already queued are discarded, and segments that arrive are neither acknowledged nor delivered. A RST
+given, also after the down event. From the stop on, no segment leaves the connection apart from the RST of a drop, frames that have
+not started on the MAC port are discarded, a frame whose first beat has been offered leaves whole, and segments that arrive are neither acknowledged nor delivered. A RST
 that has not been queued when firmware closes the connection is not sent. A down event is queued only
 after the block has stopped the connection's receive path and
 handed its tasks to task, so firmware may then close it with ``CONN_CLOSE``, delete its table entry

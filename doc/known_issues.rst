@@ -200,6 +200,12 @@ Not built yet
   11 and 12), and none of them shows that an armed timer fires at all or that it fires from its wheel slot.
 - ``make mutants`` runs the whole table, but three rows of rxparse (M36, M39 and M40) survive with no
   killing test and are reported as known survivors (section Weaknesses).
+Weaknesses
+----------
+
+Receive and transmit
+~~~~~~~~~~~~~~~~~~~~
+
 - Segments and commands use only three of the four places in flight of tcprx, because the last one is
   kept for a drain report. Over 8 connections this costs 0.7 cycles a segment in ``tcprx/rate`` (4.63
   cycles). The interval over several connections grows with the context read latency, which was not
