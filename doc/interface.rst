@@ -926,7 +926,8 @@ itself, without sending a segment, and queues ``EVT_DROPPED`` for it. Firmware d
 gets a FIN or a RST. An error on a raw frame read is reported with region ``REGION_FW_RING`` and
 connection 0, and the frame leaves with ``tuser`` set and is counted by ``RegRawTxSent``. An error on
 the header or data of a firmware PDU is reported with region ``REGION_CONTROL`` or
-``REGION_TASK_BUFFER`` and its connection, which the block stops. When a connection goes down, the entries of its requests that are not SCSI commands end at once,
+``REGION_TASK_BUFFER`` and its connection, which the block stops. A firmware PDU or status replay
+whose header read fails is not sent. The stop does not wait for room in the event queue. When a connection goes down, the entries of its requests that are not SCSI commands end at once,
 at every error recovery level, because an initiator reassigns only SCSI tasks. An entry that
 firmware holds is freed when firmware completes it, so firmware completes every entry it was
 given, also after the down event. From the stop on, no segment leaves the connection apart from the RST of a drop, frames that have

@@ -20,7 +20,11 @@ and the lowest connection with an AXI error pending. ``cw_erl_decide`` turns the
 the connection's state into one action, which pushes at most one entry into each of the six output
 queues (``tx_work``, ``recover``, ``tcptx_cmd``, ``pdurx_cmd``, ``tcprx_cmd``, ``event_out``, four
 entries each).
-An input is taken only when every output queue has room, so an action is never split.
+An input is taken only when every output queue has room, so an action is never split. While the
+event queue is full, an AXI error is taken past the arbiter, because its stop queues no event and
+the connection must stop without waiting for firmware to pop. The arbiter keeps its grant in that
+cycle. A stop's ``pdurx_stopped`` input is not served while an event from tcprx or tcptx waits at its
+input, so the down event of a connection follows every event queued before it.
 
 The unit keeps three bits of state per connection:
 
@@ -326,7 +330,11 @@ a task buffer must send ``CONN_STOP`` to tcptx, pdurx and tcprx and report ``EVT
 tcprx, and must report nothing for 200 cycles after ``pdurx_stopped`` until tcptx answers with
 ``EVT_DROPPED``, and then exactly one ``EVT_DROPPED``; a retransmission limit of tcptx must stop pdurx
 and tcprx, send tcptx nothing and report ``EVT_RETX_LIMIT``. Each stop must also send one
-``RECOVER_CONN_DOWN`` to task, and the unit must end idle.
+``RECOVER_CONN_DOWN`` to task, and the unit must end idle. Run ``full_events`` holds
+``event_out.ready`` low, fills the event queue with four FIN events and leaves a fifth, of connection
+1, at the input. An AXI error on connection 1 must then send ``CONN_STOP`` to tcptx, pdurx and tcprx
+within 20 cycles, and once the queue drains the five FIN events must come in order, followed by
+``EVT_DROPPED`` of connection 1.
 
 The SNACK test does not cover pdutx's part (the status ring read and write and the StatSN check of the
 entry), nor the Data and R2T SNACK, which task answers. The top-level test ``erl`` covers

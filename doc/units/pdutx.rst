@@ -338,7 +338,9 @@ Errors
 ^^^^^^
 
 An AXI error on a slot, status copy or firmware header is reported to firmware by the dma
-unit with the connection, and the block stops the connection itself. The unit still posts the hint,
+unit with the connection, and the block stops the connection itself. A firmware header or status
+ring entry whose read got an error response on any beat is dropped with its header buffer, so no
+item is built from it and the PDU is not sent. The unit still posts the hint,
 because its contents are correct on chip, and ``stream_end`` stays consistent.
 
 Reset
@@ -436,8 +438,11 @@ firmware item must carry the connection, flags and length of its submission and 
 Every Reject item must carry the connection, task, ITT and reason of its Reject and the header that
 came with it. Items of each kind must come in the order they were taken, no item may name a header
 buffer that has not been released, no response beat may be taken in the cycle of a Reject, and no
-input may be taken before ``enable``. A run fails unless every submission and Reject has come out
-and at least one Reject was taken while a last response beat was offered.
+input may be taken before ``enable``. Status replays read entries whose StatSN matches, so each
+must give a replay item with the entry's header, data address and length. With ``+error`` a share
+of the reads gets an error response on one or more beats, whose bytes are all 0xee, and such a read
+must give no item. A run fails unless every submission, replay and Reject has come out or was
+dropped for an error, and at least one Reject was taken while a last response beat was offered.
 
 .. list-table::
    :header-rows: 1
@@ -454,6 +459,12 @@ and at least one Reject was taken while a last response beat was offered.
        12 cycles
    * - ``sparse_beats``
      - 2,000 submissions and 2,000 Rejects, a beat in 25 % of the cycles, Rejects offered in 80 %
+   * - ``replays``
+     - 2,000 submissions, 2,000 replays and 1,000 Rejects
+   * - ``failed_reads``
+     - 3,000 submissions, 3,000 replays and 1,500 Rejects, 20 % of the reads failed
+   * - ``failed_reads_busy``
+     - as ``busy_reads`` with 2,000 replays and 50 % of the reads failed
 
 ``dv/unit/pdutx_build`` drives ``cw_pdutx_build`` alone with the Data-In steps of one READ, as the
 scheduler would: each step carries the item that the previous step finished with and the
