@@ -256,8 +256,9 @@ both sides (``+digests``, ``+initial_r2t``, ``+immediate``, ``+fbl``, ``+mbl``, 
        Command PDU of each pair sits in mid-segment, then 16 x 64 KiB READs and WRITEs at depth 4 on one
        connection
      - prints both latencies per READ, the mid-segment latency per pair (measured from the MAC beat that
-       carries the first PDU's last byte) and the throughput. Fails when a command that ends its segment
-       exceeds 80 cycles or a completion exceeds 120, or when a pair did not share its frame. With
+       carries the first PDU's last byte) and the throughput. Fails when a command that ends its segment or
+       the first command of a pair exceeds 80 cycles, when a completion exceeds 120, or when a pair did not
+       share its frame. Every figure is printed before the run fails. With
        ``+probe`` it also prints, per sample, when the command reached each handshake on its way to the
        doorbell
 
@@ -427,7 +428,18 @@ collisions of model tests 8 to 12 have no run yet either.
        Command PDU in its segment, eight samples, 9000-byte frames
      - the Command PDU starts its frame and at least 1000 bytes follow it. The run prints the cycles from the
        receive beat with the Command PDU's last byte to the AW of the backend doorbell, and fails when a
-       sample takes more than 80 cycles
+       sample takes more than 80 cycles or when there is no sample
+   * - ``perf_command_pair``, ``perf_command_pair_plain``, ``perf_command_pair_v6_vlan``
+     - row 10
+     - four connections in four sessions, with both digests, without digests, and over IPv6 on VLAN 100
+       with both digests. DRAM answers in 16 cycles, the MAC transmit side is always ready and the backend
+       takes 300 cycles. 32 samples of two 4 KiB READs queued at once on one connection, so both Command
+       PDUs share one segment, with no other traffic
+     - both Command PDUs lie whole in one frame, in the order they were queued, with no other Command PDU.
+       Each figure runs from the receive beat with the Command PDU's last byte to the AW of the doorbell
+       write whose tail first covers the command's backend entry. The run prints both figures per sample,
+       then the minimum, maximum and mean of the first and of the second command, and fails when any
+       figure exceeds 80 cycles or a figure has no sample
 
 The AXI error runs end after their checks without the capture check and without waiting for the stopped
 commands. The ``acks`` runs send their duplicates and probes straight to the MAC receive driver and log them
@@ -2120,8 +2132,8 @@ Coverage of the design review
        the old epoch) and ``reset_quiesce``
    * - 10, 11
      - ``perf``, 64 samples for a Command PDU that ends its segment and 64 with a second Command PDU behind it
-       in its segment, on four connections, and ``perf_mid_segment`` for one followed by 1000 bytes in its
-       segment
+       in its segment, on four connections, ``perf_command_pair`` and its variants for both Command PDUs of
+       such a segment, and ``perf_mid_segment`` for one followed by 1000 bytes in its segment
    * - 13, 19 (in part)
      - ``corpus``: an RST outside the window gets no answer, a RST or SYN inside the window and an
        out-of-window or old-timestamp segment get an ACK with the current numbers

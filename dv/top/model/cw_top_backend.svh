@@ -6,6 +6,7 @@ class cw_top_backend_command;
   backend_sqe_t entry;
   bytes_t write_data;
   longint unsigned doorbell_cycle;
+  int unsigned doorbell_number;
   longint unsigned due;
   bit stale;
 endclass
@@ -49,6 +50,7 @@ class cw_top_backend extends cw_tb_dram_observer;
   local int unsigned cq_tail;
   local bit [31:0] doorbell_values[$];
   local longint unsigned doorbell_times[$];
+  local int unsigned doorbell_numbers[$];
   local cw_top_backend_command pending[$];
   local cw_top_backend_command stale[$];
   local longint unsigned line_done[longint unsigned];
@@ -128,6 +130,7 @@ class cw_top_backend extends cw_tb_dram_observer;
         aw_beats[vif.awid].push_back(int'(vif.awlen) + 1);
         if (vif.awaddr[39:4] == layout.backend_sq_doorbell[39:4]) begin
           doorbell_times.push_back(cycle);
+          doorbell_numbers.push_back(doorbell_aw_cycles.size());
           doorbell_aw_cycles.push_back(cw_tb_time::cycle);
         end
       end
@@ -205,10 +208,12 @@ class cw_top_backend extends cw_tb_dram_observer;
       while (doorbell_values.size() > 0 && doorbell_times.size() > 0) begin
         bit [31:0] tail = doorbell_values.pop_front();
         longint unsigned doorbell_cycle = doorbell_times.pop_front();
+        int unsigned doorbell_number = doorbell_numbers.pop_front();
         int unsigned size = 1 << layout.backend_sq_shift;
         int unsigned new_tail = tail & (size - 1);
         while (sq_head != new_tail) begin
           cw_top_backend_command command = fetch(sq_head, doorbell_cycle);
+          command.doorbell_number = doorbell_number;
           check_entry(command);
           if (command.entry.opcode == BE_OP_WRITE) begin
             command.write_data =
@@ -272,6 +277,7 @@ class cw_top_backend extends cw_tb_dram_observer;
     cq_tail = 0;
     doorbell_values.delete();
     doorbell_times.delete();
+    doorbell_numbers.delete();
     foreach (pending[i]) begin
       if (!complete_stale) continue;
       pending[i].stale = 1;

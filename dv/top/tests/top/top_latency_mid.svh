@@ -99,6 +99,7 @@ task automatic scenario_latency_mid();
     $display("top_latency_mid: sample %0d: %0d payload bytes after the Command PDU, %0d cycles from its last byte to the doorbell AW",
              sample, segment.payload.size() - command_bytes, figures[$]);
   end
+  if (figures.size() == 0) $fatal(1, "top_latency_mid: no sample, so the figure cannot be checked");
   figures.sort();
   $display("top_latency_mid: command in mid-segment to backend: median %0d, worst %0d cycles over %0d samples",
            figures[figures.size()/2], figures[$], samples);

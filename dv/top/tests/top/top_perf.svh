@@ -140,6 +140,7 @@ task automatic scenario_perf();
   longint unsigned middle_best = '1;
   longint unsigned middle_sum = 0;
   longint unsigned data_worst = 0;
+  string misses[$];
   longint unsigned started;
   longint unsigned cycles;
   real gbps;
@@ -264,7 +265,7 @@ task automatic scenario_perf();
       "top_perf: command to backend, PDU ending its segment: %0d samples on %0d connections, best %0d, mean %0.1f, worst %0d cycles (target 80)",
       samples, connections, command_best, real'(command_sum) / real'(samples), command_worst);
   $display(
-      "top_perf: command to backend, PDU in mid-segment: %0d samples on %0d connections, best %0d, mean %0.1f, worst %0d cycles (reported only)",
+      "top_perf: command to backend, PDU in mid-segment: %0d samples on %0d connections, best %0d, mean %0.1f, worst %0d cycles (target 80)",
       samples, connections, middle_best, real'(middle_sum) / real'(samples), middle_worst);
   $display("top_perf: worst completion to Data-In %0d cycles (target 120)", data_worst);
 
@@ -296,8 +297,20 @@ task automatic scenario_perf();
              pass == 0 ? "READ " : "WRITE", cycles, gbps);
   end
 
-  // The latency targets are the specification's; throughput and mid-segment latency are reported
-  if (command_worst > 80) $fatal(1, "command to backend took %0d cycles, target 80", command_worst);
-  if (data_worst > 120) $fatal(1, "completion to Data-In took %0d cycles, target 120", data_worst);
+  // Check every latency figure against its target, and report throughput only
+  if (command_worst > 80)
+    misses.push_back($sformatf(
+                     "a Command PDU that ends its segment took %0d cycles to the backend, target 80",
+                     command_worst));
+  if (middle_worst > 80)
+    misses.push_back($sformatf(
+                     "a Command PDU in mid-segment took %0d cycles to the backend, target 80",
+                     middle_worst));
+  if (data_worst > 120)
+    misses.push_back($sformatf("completion to Data-In took %0d cycles, target 120", data_worst));
+  if (misses.size() > 0) begin
+    foreach (misses[i]) $display("top_perf: ERROR %s", misses[i]);
+    $fatal(1, "top_perf: %0d latency figures miss their targets", misses.size());
+  end
   env.finish();
 endtask
