@@ -564,10 +564,6 @@ Implementation
 - The answer counts of pdutx (64 counters of 8 bits and a flag for each of the 128 pool items) and the error
   counts of pdurx (64 counters of 3 bits) are flops, not RAM, because every counter can move in the cycle
   that any connection's item or error moves and tcprx reads every connection's bit.
-- pdutx and tcprx keep registered copies of the configuration fields that feed their address adders and
-  timers, and tcprx of ``init_done``. They follow the configuration only while the unit's clock runs, so a
-  change made while a unit's clock is stopped reaches them in its first clocked cycle. The first work after a
-  wake uses them a cycle or more later, which was reasoned from the pipelines and not shown by a run.
 - The reduced sizes (8 connections, 4 sessions, 32 tasks) are set by the define ``CW_SIZE_REDUCED`` in
   ``cw_pkg``, not by parameters of ``cw_toe``, because the message structs take their widths from the
   package sizes. One simulation or netlist holds exactly one size, and a reduced netlist can only be checked

@@ -83,6 +83,11 @@ Each unit sits behind its own ``cw_clock_gate``. The gate is open while the unit
 valid is high at one of its inputs, while its force bit or the global force bit is set, and during reset. A unit
 therefore never misses the first transfer after it has been idle.
 
+Registered copies of configuration fields and of ``init_done`` are clocked by the free-running clock, not by
+the unit's gated clock. A copy therefore holds the value of the cycle before, whether or not the unit's clock
+runs, and the input that wakes a unit is handled with the present configuration. A value formed from a copy
+through further registers settles one cycle later for each register.
+
 Library cells
 ~~~~~~~~~~~~~
 

@@ -161,8 +161,8 @@ minimum and maximum delay:
      - 3.898 fF
      - the load that ABC assumes (four ``BUFx2`` inputs)
 
-The timer and fw have a second clock port, ``free_clk``, which the top ties to ``clk`` ahead of the unit
-clock gates. In a unit run both ports carry the one clock ``clk``. The constraint file has no false path and no
+The timer, fw, task, pdutx, tcprx and tcptx have a second clock port, ``free_clk``, which the top ties to
+``clk`` ahead of the unit clock gates. In a unit run both ports carry the one clock ``clk``. The constraint file has no false path and no
 multicycle path.
 
 The clock is recovered from the 25GbE line, so every setup check keeps 20 ps for cycle-to-cycle jitter, and

@@ -572,6 +572,13 @@ more than two cycles after the bit was cleared, unless that request was already 
 unless at least 10 pauses occurred and 5 of them were followed within 8 cycles of the
 re-enable by an entry write. CmdSN order at the backend is checked as in every run.
 
+The run ``stopped_setup`` gates the unit's clock as the top level does, while ``free_clk`` keeps running.
+The unit is reset with every configuration field at zero, and the set-up (ring bases and sizes, epoch 2,
+``init_done`` and backend drained) is then written while the clock is stopped. The run fails if the set-up
+opens the clock. The backend writes one completion of epoch 1 at index 0 and rings the doorbell with tail 1.
+``cq_head`` must read 1 within 2,000 cycles and stay there, and the completion must not reach the engine.
+Two sessions then run a window of commands each through the rings.
+
 The run ``erl2`` checks level 2 on one session. Connection 0 drops with three READs whose status
 has been sent and three WRITEs with R2Ts outstanding (one with part of its data). Every task must
 wait and send nothing. The tasks are then reassigned to connection 1, the second READ with

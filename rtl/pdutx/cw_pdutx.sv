@@ -5,6 +5,7 @@ module cw_pdutx
   import cw_pdutx_pkg::*;
 (
     input  logic               clk,
+    input  logic               free_clk,
     input  logic               rst_n,
            cw_cfg_if.sink      cfg,
     output logic               busy,
@@ -30,10 +31,11 @@ module cw_pdutx
 );
 
   // Register the configuration for the build and the header reads, so that their address adders
-  // and the block size shift start at flops. Firmware changes region bases only while stopped.
+  // and the block size shift start at flops. The copy runs on the free-running clock to follow
+  // the configuration while the unit's clock is stopped.
   cw_cfg_t cfg_q;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge free_clk) begin
     cfg_q <= cfg.cfg;
   end
 

@@ -558,6 +558,7 @@ module cw_task
 
   cw_task_engine u_engine (
       .clk            (clk),
+      .free_clk       (free_clk),
       .rst_n          (rst_n),
       .cfg            (config_now),
       .request_valid  (request_valid),
@@ -763,6 +764,7 @@ module cw_task
 
   cw_task_submit u_submit (
       .clk          (clk),
+      .free_clk     (free_clk),
       .rst_n        (rst_n),
       .cfg          (config_now),
       .request_valid(submit_valid),
@@ -780,6 +782,7 @@ module cw_task
 
   cw_task_complete u_complete (
       .clk           (clk),
+      .free_clk      (free_clk),
       .rst_n         (rst_n),
       .cfg           (config_now),
       .doorbell_valid(cq_doorbell.valid),

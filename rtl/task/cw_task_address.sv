@@ -3,7 +3,7 @@
 module cw_task_address
   import cw_pkg::*;
 (
-    input  logic    clk,
+    input  logic    free_clk,
     // Each stage reads only its own configuration fields
     // verilator lint_off UNUSEDSIGNAL
     input  cw_cfg_t cfg,
@@ -21,8 +21,8 @@ module cw_task_address
   // The addresses are formed in the update stage from the registered task index and connection,
   // because the issue cycle has no time left for a shift and a 40-bit add behind the source
   // arbiter. The bases are registered as they come from the configuration port and the sums a
-  // cycle later, so they settle two cycles behind the configuration, which firmware sets before
-  // it enables allocation.
+  // cycle later, both on the free-running clock, so they settle two cycles behind the
+  // configuration whether or not the unit's clock runs.
   addr_t         buffer_base_q;
   logic    [4:0] buffer_shift_q;
   offset_t       record_offset_q;
@@ -32,14 +32,14 @@ module cw_task_address
   addr_t         ping_data_base_q;
   addr_t         login_offset;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge free_clk) begin
     buffer_base_q <= cfg.task_buffer_base;
     buffer_shift_q <= cfg.task_buffer_shift;
     control_base_q <= cfg.control_base;
   end
 
   // Add the record and login offsets to the registered bases
-  always_ff @(posedge clk) begin
+  always_ff @(posedge free_clk) begin
     record_offset_q <= (offset_t'(1) << buffer_shift_q) - offset_t'(HeaderRecordBytes);
     record_base_q <= buffer_base_q + (addr_t'(1) << buffer_shift_q) - addr_t'(HeaderRecordBytes);
     login_data_base_q <= control_base_q + addr_t'(LoginDataOffset);

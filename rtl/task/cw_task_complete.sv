@@ -5,6 +5,7 @@ module cw_task_complete
   import cw_task_pkg::*;
 (
     input  logic                      clk,
+    input  logic                      free_clk,
     input  logic                      rst_n,
     // Each stage reads only its own configuration fields
     // verilator lint_off UNUSEDSIGNAL
@@ -41,8 +42,10 @@ module cw_task_complete
   logic         [15:0] batch;
   backend_cqe_t        entry;
 
-  // Register the ring mask, because busy is formed from it and leaves the unit in the same cycle
-  always_ff @(posedge clk) begin
+  // Register the ring mask, because busy is formed from it and leaves the unit in the same cycle.
+  // The free-running clock keeps it current while the unit's clock is stopped, so the doorbell
+  // that wakes the unit is masked with the ring size of the present configuration.
+  always_ff @(posedge free_clk) begin
     mask <= (16'h1 << cfg.backend_cq_shift) - 16'h1;
   end
 

@@ -5,6 +5,7 @@ module cw_task_engine
   import cw_task_pkg::*;
 (
     input  logic             clk,
+    input  logic             free_clk,
     input  logic             rst_n,
     // Each stage reads only its own configuration fields
     // verilator lint_off UNUSEDSIGNAL
@@ -446,6 +447,7 @@ module cw_task_engine
   // ---------------------------------------------------------------------------
   cw_task_update u_update (
       .clk                      (clk),
+      .free_clk                 (free_clk),
       .rst_n                    (rst_n),
       .cfg                      (cfg),
       .stage_q                  (stage_q),

@@ -5,6 +5,7 @@ module cw_task_submit
   import cw_task_pkg::*;
 (
     input  logic                      clk,
+    input  logic                      free_clk,
     input  logic                      rst_n,
     // Each stage reads only its own configuration fields
     // verilator lint_off UNUSEDSIGNAL
@@ -61,14 +62,14 @@ module cw_task_submit
   logic            data_space;
   logic            done_space;
 
-  // Hold the address bases in flops, so that no configuration input reaches an adder. Firmware
-  // sets them before it enables allocation.
+  // Hold the address bases in flops, so that no configuration input reaches an adder. They run on
+  // the free-running clock to follow the configuration while the unit's clock is stopped.
   addr_t           buffer_base_q;
   logic     [ 4:0] buffer_shift_q;
   addr_t           sq_base_q;
   addr_t           sense_base_q;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge free_clk) begin
     buffer_base_q <= cfg.task_buffer_base;
     buffer_shift_q <= cfg.task_buffer_shift;
     sq_base_q <= cfg.backend_sq_base;

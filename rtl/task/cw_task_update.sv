@@ -5,6 +5,7 @@ module cw_task_update
   import cw_task_pkg::*;
 (
     input  logic             clk,
+    input  logic             free_clk,
     input  logic             rst_n,
     // Each stage reads only its own configuration fields
     // verilator lint_off UNUSEDSIGNAL
@@ -72,7 +73,7 @@ module cw_task_update
       stage_request_q.conn;
 
   cw_task_address u_address (
-      .clk              (clk),
+      .free_clk         (free_clk),
       .cfg              (cfg),
       .stage_task       (stage_task_q),
       .stage_conn       (stage_conn),

@@ -5,6 +5,7 @@ module cw_tcprx
   import cw_tcprx_pkg::*;
 (
     input  logic               clk,
+    input  logic               free_clk,
     input  logic               rst_n,
     input  logic [ConnCount-1:0] rx_hold,
            cw_cfg_if.sink      cfg,
@@ -106,10 +107,12 @@ module cw_tcprx
   item_t                          wait_item;
 
   // Take init_done from a flop, so that no port reaches the context requests through it. The level
-  // rises once after reset, and no unit offers input to tcprx in the cycle it rises.
+  // rises once after reset, and no unit offers input to tcprx in the cycle it rises. This flop and
+  // the configuration copies below run on the free-running clock to follow their sources while
+  // the unit's clock is stopped.
   logic init_done_q;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge free_clk) begin
     if (!rst_n) begin
       init_done_q <= 1'b0;
     end else begin
@@ -118,12 +121,12 @@ module cw_tcprx
   end
 
   // Register the configuration fields, so that the expander's address adders and the
-  // decision stages start at flops. Firmware changes region bases only while stopped.
+  // decision stages start at flops
   addr_t       reassembly_base_q;
   logic [4:0]  reassembly_shift_q;
   logic [31:0] delack_us_q;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge free_clk) begin
     reassembly_base_q  <= cfg.cfg.reassembly_base;
     reassembly_shift_q <= cfg.cfg.reassembly_shift;
     delack_us_q        <= cfg.cfg.delack_us;

@@ -5,6 +5,7 @@ module cw_tcptx
   import cw_tcptx_pkg::*;
 (
     input  logic               clk,
+    input  logic               free_clk,
     input  logic               rst_n,
            cw_cfg_if.sink      cfg,
            cw_level_if.rx      time_base,
@@ -304,6 +305,7 @@ module cw_tcptx
 
   cw_tcptx_ctxpipe u_ctxpipe (
       .clk                  (clk),
+      .free_clk             (free_clk),
       .rst_n                (rst_n),
       .cfg                  (cfg.cfg),
       .now_us               (time_now.now_us),
@@ -447,9 +449,9 @@ module cw_tcptx
   addr_t              ring_base_q;
 
   // Register the ring base for the slot reads and the digest write-backs, so no path runs from
-  // the configuration port through their 40-bit adds. Firmware sets it before any connection
-  // is opened.
-  always_ff @(posedge clk) begin
+  // the configuration port through their 40-bit adds. The copy runs on the free-running clock to
+  // follow the configuration while the unit's clock is stopped.
+  always_ff @(posedge free_clk) begin
     ring_base_q <= cfg.cfg.tx_ring_base;
   end
 

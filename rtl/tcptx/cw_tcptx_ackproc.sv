@@ -5,6 +5,7 @@ module cw_tcptx_ackproc
   import cw_tcptx_pkg::*;
 (
     input  logic            clk,
+    input  logic            free_clk,
     input  logic            rst_n,
     input  logic            advance,
     // Only the TCP limits are read from the configuration
@@ -62,7 +63,8 @@ module cw_tcptx_ackproc
     return wide[41:32] != '0 ? 32'hFFFF_FFFF : wide[31:0];
   endfunction
 
-  // Convert the keepalive times to microseconds outside the operation path. The settings are
+  // Convert the keepalive times to microseconds outside the operation path, on the free-running
+  // clock so that the result follows cfg while the unit's clock is stopped. The settings are
   // static while connections are open, so the four cycles the result lags behind a change of
   // cfg do not matter.
   logic [31:0] idle_ms_q;
@@ -77,7 +79,7 @@ module cw_tcptx_ackproc
   logic [31:0] interval_us_q;
 
   // Multiply by 1000 as 1024 less 24
-  always_ff @(posedge clk) begin
+  always_ff @(posedge free_clk) begin
     idle_ms_q <= cfg.keepalive_idle_ms;
     interval_ms_q <= cfg.keepalive_interval_ms;
     idle_high_q <= 42'(idle_ms_q) << 10;

@@ -5,6 +5,7 @@ module cw_tcptx_ctxpipe
   import cw_tcptx_pkg::*;
 (
     input logic    clk,
+    input logic    free_clk,
     input logic    rst_n,
     input cw_cfg_t cfg,
     input time_us_t now_us,
@@ -174,9 +175,9 @@ module cw_tcptx_ctxpipe
   logic        [                     2:0] segment_valid_q;
   cw_cfg_t                                cfg_q;
 
-  // Register the limits, so no input path reaches into a stage. Firmware changes them only
-  // while no connection is open.
-  always_ff @(posedge clk) begin
+  // Register the limits, so no input path reaches into a stage. The copy runs on the free-running
+  // clock to follow the configuration while the unit's clock is stopped.
+  always_ff @(posedge free_clk) begin
     cfg_q <= cfg;
   end
 
@@ -453,6 +454,7 @@ module cw_tcptx_ctxpipe
 
   cw_tcptx_ackproc u_ackproc (
       .clk                  (clk),
+      .free_clk             (free_clk),
       .rst_n                (rst_n),
       .advance              (advance),
       .cfg                  (cfg_q),

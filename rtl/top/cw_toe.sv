@@ -848,6 +848,7 @@ module cw_toe
 
   cw_tcprx u_tcprx (
       .clk         (unit_clk[UNIT_TCPRX]),
+      .free_clk    (clk),
       .rst_n       (rst_n),
       .cfg         (cfg_bus),
       .time_base   (time_base),
@@ -874,6 +875,7 @@ module cw_toe
 
   cw_tcptx u_tcptx (
       .clk             (unit_clk[UNIT_TCPTX]),
+      .free_clk        (clk),
       .rst_n           (rst_n),
       .cfg             (cfg_bus),
       .time_base       (time_base),
@@ -1005,6 +1007,7 @@ module cw_toe
 
   cw_pdutx u_pdutx (
       .clk          (unit_clk[UNIT_PDUTX]),
+      .free_clk     (clk),
       .rst_n        (rst_n),
       .cfg          (cfg_bus),
       .busy         (unit_busy[UNIT_PDUTX]),

@@ -166,6 +166,27 @@ module tb_task;
   );
   logic busy;
 
+  // Gate the unit's clock as the top level does, on busy and the valid of every input, in the
+  // scenarios that set gate_clock. free_clk stays on the bench clock.
+  bit          gate_clock = 1'b0;
+  logic        dut_clk;
+  logic        dut_enable;
+  int unsigned gated_cycles = 0;
+
+  assign dut_enable = !gate_clock || busy || hdr_req.valid || pdu_end.valid || tx_done.valid ||
+      fw_completion.valid || cq_doorbell.valid || recover.valid || sess_setup.valid ||
+      sess_seq.rsp_valid || task_cmd.rsp_valid || sess_cfg.rsp_valid || task_tx.rsp_valid ||
+      dma_rd.rsp_valid || dma_wr.done_valid || !rst_n;
+
+  cw_clock_gate u_gate (
+      .clk        (clk),
+      .enable     (dut_enable),
+      .test_enable(1'b0),
+      .gated_clk  (dut_clk)
+  );
+
+  always @(posedge clk) if (!dut_enable) gated_cycles++;
+
   // One microsecond a cycle, faster where a scenario waits for Time2Retain
   int unsigned time_step = 1;
   always_ff @(posedge clk) begin
@@ -177,7 +198,7 @@ module tb_task;
   end
 
   cw_task dut (
-      .clk          (clk),
+      .clk          (dut_clk),
       .free_clk     (clk),
       .rst_n        (rst_n),
       .cfg          (cfg_bus),
@@ -373,6 +394,8 @@ module tb_task;
   // ---------------------------------------------------------------------------
   // Configuration
   // ---------------------------------------------------------------------------
+  // Read every register as zero from reset until the set-up is written
+  bit config_written = 1'b1;
   cw_cfg_t config_value;
   always_comb begin
     config_value = '0;
@@ -393,6 +416,7 @@ module tb_task;
     config_value.lun_block_shift[0] = 4'(BlockShift);
     config_value.lun_block_shift[1] = 4'd12;
     config_value.lun_namespace[0] = 16'd7;
+    if (!config_written) config_value = '0;
   end
   assign cfg_bus.cfg = config_value;
   logic init_done = 1'b0;
@@ -1062,6 +1086,9 @@ module tb_task;
     cq_doorbell.data  = '0;
   end
 
+  // Ring the doorbell for entries a scenario wrote itself
+  bit ring_request = 1'b0;
+
   task automatic write_cqe(backend_cqe_t entry);
     logic [39:0] address;
     address = CqBase + 40'(cq_tail_model * 16);
@@ -1139,6 +1166,10 @@ module tb_task;
         write_cqe(cqe);
         commands[backend_jobs[0].id].backend_done = 1'b1;
         void'(backend_jobs.pop_front());
+        cq_doorbell.valid <= 1'b1;
+        cq_doorbell.data  <= 16'(cq_tail_model);
+      end else if (ring_request && !cq_doorbell.valid) begin
+        ring_request = 1'b0;
         cq_doorbell.valid <= 1'b1;
         cq_doorbell.data  <= 16'(cq_tail_model);
       end
@@ -4024,6 +4055,76 @@ module tb_task;
   // be the first request to carry the new quota, and stop the session. The quotas of the sessions
   // started next then add up to less than the table, so the last of them, whose quota is above its
   // share, must start with a window of its whole quota.
+  // Reset under the zero configuration, write the set-up while the unit's clock is stopped, and
+  // ring the completion doorbell for one entry of the epoch before the reset. The entry must be
+  // read and dropped, so the completion head moves to 1.
+  task automatic run_stopped_setup();
+    backend_cqe_t entry;
+    int unsigned  quiet;
+    int unsigned  waited;
+    int unsigned  gated_start;
+    gate_clock = 1'b1;
+
+    // Reset with the registers at zero
+    rst_n <= 1'b0;
+    config_written <= 1'b0;
+    init_done <= 1'b0;
+    backend_ready <= 1'b0;
+    repeat (5) @(posedge clk);
+    clear_models();
+    rst_n <= 1'b1;
+
+    // Wait for the unit's clock to stop
+    quiet = 0;
+    waited = 0;
+    while (quiet < 32) begin
+      @(posedge clk);
+      quiet = dut_enable ? 0 : quiet + 1;
+      if (++waited > 5000) fail("the unit's clock did not stop after the reset");
+    end
+    $display("[%0d] stopped_setup: clock stopped after the reset", cycle);
+
+    // Write the set-up, which must not wake the unit
+    gated_start = gated_cycles;
+    config_written <= 1'b1;
+    epoch <= 16'd2;
+    init_done <= 1'b1;
+    backend_ready <= 1'b1;
+    repeat (40) @(posedge clk);
+    if (gated_cycles - gated_start != 40) fail("the set-up woke the unit, so the case is not reached");
+    $display("[%0d] stopped_setup: set-up written with epoch 2 while the clock was stopped", cycle);
+
+    // Complete at index 0 under the old epoch and ring the doorbell
+    entry = '0;
+    entry.tag.epoch = 16'd1;
+    entry.status = ScsiGood;
+    write_cqe(entry);
+    ring_request = 1'b1;
+    waited = 0;
+    while (cq_head.data != 16'd1) begin
+      @(posedge clk);
+      if (++waited > 2000) begin
+        fail($sformatf("completion head reads %0d %0d cycles after the doorbell, expected 1",
+                       cq_head.data, waited));
+      end
+    end
+    repeat (200) begin
+      @(posedge clk);
+      if (cq_head.data != 16'd1) fail("completion head moved past the one entry rung");
+      if (dut.complete_valid) fail("an entry of the old epoch reached the engine");
+    end
+    $display("[%0d] stopped_setup: entry of epoch 1 read and dropped in %0d cycles", cycle,
+             waited);
+
+    // Run commands through the backend rings from there
+    session_count = 2;
+    setup_sessions(0);
+    for (int unsigned s = 0; s < session_count; s++) configure(s);
+    for (int unsigned s = 0; s < session_count; s++) run_window_of(s, params[s].quota);
+    if (gated_cycles == 0) fail("the clock was never stopped");
+    $display("[%0d] stopped_setup: clock stopped in %0d cycles", cycle, gated_cycles);
+  endtask
+
   task automatic run_quota_change(bit by_ping);
     int unsigned small_count;
     int unsigned small_quota;
@@ -4130,6 +4231,8 @@ module tb_task;
       run_share_quiet();
     end else if (scenario == "quota_ping") begin
       run_quota_change(1'b1);
+    end else if (scenario == "stopped_setup") begin
+      run_stopped_setup();
     end else if (scenario == "quota_command") begin
       run_quota_change(1'b0);
     end else begin

@@ -130,6 +130,7 @@ module tb_tcprx;
 
   cw_tcprx dut (
       .clk         (clk),
+      .free_clk    (clk),
       .rst_n       (rst_n),
       .rx_hold(rx_hold),
       .cfg         (cfg),

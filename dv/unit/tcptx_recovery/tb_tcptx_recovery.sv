@@ -37,6 +37,7 @@ module tb_tcptx_recovery;
 
   cw_tcptx_ackproc dut (
       .clk       (clk),
+      .free_clk  (clk),
       .rst_n     (rst_n),
       .advance   (1'b1),
       .cfg       (cfg),

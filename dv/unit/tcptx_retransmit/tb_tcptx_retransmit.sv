@@ -71,6 +71,7 @@ module tb_tcptx_retransmit;
 
   cw_tcptx_ctxpipe dut (
       .clk                  (clk),
+      .free_clk             (clk),
       .rst_n                (rst_n),
       .cfg                  (cfg),
       .now_us               (now_us),

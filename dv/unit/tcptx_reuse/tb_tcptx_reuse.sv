@@ -130,6 +130,7 @@ module tb_tcptx_reuse;
 
   cw_tcptx dut (
       .clk             (clk),
+      .free_clk        (clk),
       .rst_n           (rst_n),
       .cfg             (cfg),
       .time_base       (time_base),
