@@ -20,10 +20,6 @@ failures, so they do not fail CI.
      - A Command PDU followed by 1056 bytes in its segment is acted on only once the TCP checksum of the
        whole segment has passed, about 130 beats after its last byte, so it misses the 80-cycle command
        latency target (median 201, worst 206 cycles).
-   * - ``erl/reassign_full_32``
-     - As ``erl/reassign_full`` with 32 sessions of quota 8, whose ITTs are the session number times 65,536.
-       The warm-up READ of one session is answered with TASK SET FULL, because the ITT hash folds those ITT
-       bits onto the bit-reversed session number and the sessions meet in a few sets.
    * - ``erl/random_erl1``
      - Level 1 with PDUs spoiled both ways. The initiator loses the status-bearing Data-In of StatSN n and
        discards the next one (StatSN n + 1) for a data digest error, then sends a Data SNACK for the second
@@ -399,13 +395,11 @@ Error recovery
   stay idle, so its commands go one at a time.
 - An immediate request with data, a NOP-Out answer and a ping with more than 16 KiB of data take only spare
   entries, so with every free entry set aside for open windows they are refused (reason 0x06) or dropped.
-- The ITT hash (128 sets of four ways and eight overflow entries) can fill a set when 256 tasks are live with
-  ITTs from one sequence, and the command is then answered with TASK SET FULL. The unit run
-  ``task/oversubscribed`` numbers ITTs from 0 in each session, as initiators do, and does not reach the case.
-- The ITT hash folds the ITT onto the bit-reversed session number, so ITTs that differ between sessions only in
-  their upper bits can cancel the session term. With 32 sessions whose ITTs were the session number times
-  65,536, a warm-up READ of one of them is answered with TASK SET FULL while about 40 tasks are live
-  (``erl/reassign_full_32``).
+- A lookup by ITT in a set with tasks outside its four ways holds the header intake of every connection for
+  3 to 36 cycles while the tag banks are searched (chapter Task unit, section ITT table). An initiator that
+  picks ITTs to meet in one set makes most lookups of its unsolicited Data-Out and SNACKs take that time.
+- The engine keeps the TASK SET FULL status of a request whose ITT was not taken (``task_set_full``), which
+  no request reaches, because every admitted request's ITT is taken.
 - While a window is closed at ERL 1 or 2 and a connection's retained entries wait for its ExpStatSN, task
   keeps its clock running for the ping timer, and it pings that connection every 65,536 to 131,072 cycles
   for as long as no answer frees the entries.
@@ -492,9 +486,6 @@ Testbench
   sends an R-Data SNACK, once, right after a reassignment. No run sends one for a READ whose status
   was not GOOD, carried sense data or had a residual, or at level 1, and no run sends a Data SNACK or
   a reassignment after a resend, so the rebase point that the resend moves is untested.
-- The first version of the task unit run ``task/idle`` held more live tasks and met TASK SET FULL at 221 live
-  tasks under the former 64-set ITT hash. The committed run holds fewer. The hash now has 128 sets with the
-  session spread over them, and ``multi/idle_sessions`` passes with it.
 - dma and fw have no unit testbench and are tested through the top-level tests. rxparse has a unit
   testbench only for its connection table, tcptx only for its MAC packer, retransmission and recovery, and
   pdutx only for its release lists and its Data-In build.

@@ -631,8 +631,6 @@ Errors
      - every Data-In from the acknowledged DataSN (see the rule below the table) is sent again with
        the connection's current segment length, then a SCSI Response that carries the SNACK Tag.
        Otherwise a Reject with reason 0x04
-   * - ITT table full
-     - TASK SET FULL
    * - backend error completion
      - CHECK CONDITION with sense
    * - AXI error in a per-connection or per-task region

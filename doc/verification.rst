@@ -1950,7 +1950,7 @@ the read in flight, at most two words are in the output stage or in flight, and 
 in the RAM read register and in the RAM equals the reference queue's word at its place.
 
 The session window check replaces ``cw_task_itt`` with a model that answers from the low bits of the header's
-ITT, because the table only steers the verdict and the lookup. It ties the header session to 0 and its TSIH to 0,
+ITT, because the table only steers the lookups. It ties the header session to 0 and its TSIH to 0,
 and drives session starts of session 0 with TSIH 0 and a free quota, so the session starts once. The window
 is capped at the ring's 64 slots by the start itself. The engine's events are limited to
 ``SESS_COMMIT`` for a slot the harness saw allocated and not yet committed, and ``SESS_GO`` for a slot
@@ -2172,7 +2172,3 @@ behind them. Runs are named as test/run.
      - Stimulus
      - Expected
      - Seen
-   * - ``erl/reassign_full_32``
-     - as ``erl/reassign_full`` with 32 sessions of quota 8, the ITTs of session n starting at n x 65,536
-     - every warm-up READ completes, every idle window open to 8 before the drop
-     - the warm-up READ of one session is answered with TASK SET FULL

@@ -18,7 +18,7 @@ cw_task_hdr        header intake, CDB decode, session configuration read
 cw_task_decode     opcode, LUN, LBA, length and fast-path decision from the BHS
 cw_task_window     session starts, window, reorder ring, credits, NOP-Ins and pings, ITT insert
 cw_task_pick       round-robin choice of the window step and its session
-cw_task_itt        4-way ITT hash (128 sets) with an 8-entry overflow store
+cw_task_itt        ITT table: 4-way hash (128 sets) and the tags of tasks outside the ways
 cw_task_free_list  free list of entry indices, loaded after reset
 cw_task_engine     event arbiter, task records and their forwarding, pending R2Ts
 cw_task_update     update of a record by its event, R2T decisions, task end
@@ -112,7 +112,6 @@ fast READ or WRITE  ``HDR_ACCEPT``                                    task buffe
 other SCSI command  ``HDR_TO_FIRMWARE``                               task buffer, buffer size - 64
 non-SCSI request    ``HDR_ACCEPT``                                    task buffer, buffer size - 64
 Login Request       ``HDR_ACCEPT``, task_index = session              login slot + 64, 8192
-ITT table full      ``HDR_TASK_SET_FULL`` (entry still taken)         as above
 no entry to borrow  ``HDR_TOO_MANY_IMMEDIATE`` (immediate request)    none
 immediate ping      ``HDR_PING``, no entry, or                        ping area, 16384
 up to 16 KiB        ``HDR_TOO_MANY_IMMEDIATE`` while the area is busy
@@ -129,8 +128,8 @@ a connection is ``control_base + (conn << 15)``, with the header record at its s
 to 8192 bytes of data 64 bytes above it. pdurx passes the header of a refused PDU to erl itself,
 so ``data_addr`` of ``HDR_PROTOCOL_ERROR`` carries nothing. Solicited Data-Out names its task through the Target
 Transfer Tag, which holds the task index in bits 7:0 and a 4-bit generation in bits 11:8.
-Unsolicited Data-Out is found through the ITT hash. Either way the entry must be collecting
-data on the same connection.
+Unsolicited Data-Out is found through the ITT table (see ITT table). Either way the entry must be
+collecting data on the same connection.
 
 pdurx refuses a PDU whose data would pass ``data_limit``, places none of it and has erl send a
 Reject with reason 0x04. task uses this for the unsolicited data that the session keys forbid. A
@@ -194,6 +193,49 @@ non-immediate ping, or an immediate one with more than 16 KiB of data) becomes
 ``TXW_NOP_REPLY`` with its data from the start of the task buffer. A NOP-Out with ITT 0xffffffff only advances the window.
 Firmware ends a SCSI command with ``fw_completion``, which sends its Data-In or status like
 a backend completion, and ends a non-SCSI request the same way, which frees its entry.
+
+ITT table
+^^^^^^^^^
+
+Unsolicited Data-Out and SNACKs name their task by ITT, and ``cw_task_itt`` finds it from the
+session and the ITT. Every admitted request enters its key under the entry it takes, so the insert
+never fails and every ITT that is unique within its session is found, whatever values the sessions
+use. The table has 128 sets of four ways. The set is the remainder of the 37-bit key (session
+above ITT), read as a polynomial over GF(2), divided by x^7 + x^3 + 1 (x^4 + x + 1 at the reduced
+size). The low seven ITT bits enter the set unchanged, so consecutive ITTs of a session fill
+consecutive sets, and every other bit of the key moves the set. ``cw_task_hdr`` forms the set before
+its queue.
+
+An insert takes the first free way of the set. When the four ways are in use, the key is written
+to the tag bank of the task's own index instead (bank = index bits 2:0, word = index bits 7:3), the
+task's outside bit is set and the set's outside count goes up by one. The engine event that frees
+the task (``SESS_RELEASE`` or ``SESS_FREE``) carries the task's location and index, which clear the
+way, or the outside bit and the count.
+
+A lookup reads the four ways in the header's execute cycle and hands the match to the engine in the
+next. When the set's outside count is not zero, the header stays at the head for a search instead.
+The search checks the ways in the cycle after their read, and on a miss reads the tag banks one
+word a cycle, eight tags a word, visiting only words that hold a task outside the ways, and stops
+at the first match. The header is then picked again and takes the way match or the search result.
+Only headers add tasks outside the ways, and none is picked during a search, so only a removal can
+change the table meanwhile. A removal clears a result that names its task. The count is read
+through a register that samples the set of the header at the head, which only ever reports a set
+with nothing outside as overflowed, and then the search merely finds nothing.
+
+========================================== ===================================================
+Item                                       Cost
+========================================== ===================================================
+lookup in a set with nothing outside       none, answered as before
+lookup that hits a way of an overflowed    3 cycles more
+set
+lookup of a key outside the ways, or of    4 cycles more plus one per tag word read, at most
+a missing key, in an overflowed set        36 cycles more. Headers of every connection wait
+                                           behind it
+flops                                      512 way valid bits, 1,024 outside count bits (8 per
+                                           set), 256 outside bits, 59 search bits
+RAM                                        four 128-word ways of 45 bits, eight 32-word tag
+                                           banks of 37 bits (one 32x46 macro each)
+========================================== ===================================================
 
 R2T window
 ^^^^^^^^^^
@@ -565,6 +607,23 @@ refused_end_first as ``refused_end``, with the refused ping's ``pdu_end`` sent b
                   ``tx_work`` is held
 ================= ===================================================================
 
+Two directed runs fill the ITT table. All 32 sessions run at quota 8 with InitialR2T = No, so
+their windows set aside the whole table, and each run has three rounds of a full window of READs
+and WRITEs from every session with 5% data digest errors. Statuses are acknowledged only at the
+end of a round, so every command must be answered ``HDR_ACCEPT`` with all 256 entries live, every
+command whose digest failed must be taken again under its ITT, every unsolicited Data-Out, sent
+once the table is full, must name its task, and a Data-Out under an ITT that no task of its
+session holds must be answered ``HDR_PROTOCOL_ERROR``.
+
+=========== =====================================================================
+Run         Case
+=========== =====================================================================
+itt_alike   every session numbers its ITTs alike, from 0x00010000 up in the first
+            and last round and by steps of 0x00010000 in the second
+itt_collide every session uses ITTs that the unit's hash places in one set, so all
+            256 live tasks meet there
+=========== =====================================================================
+
 The run ``backend_pause`` is the random traffic of ``seed1`` with ``cfg.backend_enable``
 cleared for spans of up to 2,000 cycles (``+backend_pause=`` gives the chance per thousand
 cycles of a change, at least 200 cycles apart). It fails when a submission entry is requested
@@ -657,5 +716,4 @@ Not built yet
 * The unit test sends recovery messages only in the runs ``erl2``, ``digest_erl0`` and
   ``dataout_random*``. The ERL 0 and 1 connection-down sweep is not simulated at unit level.
 * The completion ring head is not reported to firmware.
-* The task set full path is not covered by the unit test.
 

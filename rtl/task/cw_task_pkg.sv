@@ -10,12 +10,14 @@ package cw_task_pkg;
   localparam int unsigned HashSets = TaskCount / 2;
   localparam int unsigned HashSetWidth = $clog2(HashSets);
   localparam int unsigned HashWays = 4;
-  localparam int unsigned OverflowEntries = 8;
+  // A task that finds its set full keeps its key in the tag bank of its task index only
+  localparam int unsigned TagBanks = 8;
+  localparam int unsigned TagWords = TaskCount / TagBanks;
 
   typedef logic [SlotWidth-1:0] slot_t;
   typedef logic [HashSetWidth-1:0] hash_set_t;
 
-  // Where an ITT sits: a way of a set, or an overflow entry (index in set[2:0])
+  // Where an ITT sits: a way of its set, or outside the ways (overflow) under its set
   typedef struct packed {
     logic       overflow;
     hash_set_t  set;
@@ -167,6 +169,7 @@ package cw_task_pkg;
     logic        retained;
     logic        hashed;
     hash_loc_t   hash;
+    task_t       task_index;
   } sess_event_t;
 
   // Backend submission request, engine to submission
@@ -288,22 +291,33 @@ package cw_task_pkg;
     return 32'({generation, index});
   endfunction
 
-  // Fold session and ITT into a set index. The session enters bit-reversed above the two low
-  // ITT bits, because initiators number their ITTs from the same small values in every
-  // session, and those must spread over the sets rather than meet in a few of them.
-  function automatic hash_set_t itt_hash(sess_t session, logic [31:0] itt);
-    logic [SessWidth-1:0] reversed;
-    hash_set_t folded;
-    for (int unsigned bit_index = 0; bit_index < SessWidth; bit_index++) begin
-      reversed[bit_index] = session[SessWidth-1-bit_index];
-    end
+  // Feedback taps of a primitive polynomial of each set width, without its top term
+  function automatic logic [7:0] hash_taps(int unsigned width);
+    case (width)
+      3: return 8'b0000_0011;
+      4: return 8'b0000_0011;
+      5: return 8'b0000_0101;
+      6: return 8'b0000_0011;
+      7: return 8'b0000_1001;
+      default: return 8'b0001_1101;
+    endcase
+  endfunction
 
-    // Fold the ITT onto the session bits
-    folded = hash_set_t'({reversed, 2'b00});
-    for (int unsigned bit_index = 0; bit_index < 32; bit_index++) begin
-      folded[bit_index%HashSetWidth] ^= itt[bit_index];
+  localparam hash_set_t HashTaps = hash_set_t'(hash_taps(HashSetWidth));
+
+  // Take the remainder of session and ITT, read as one polynomial, by that polynomial. The low
+  // ITT bits pass unchanged, so consecutive ITTs of a session fill consecutive sets, and every
+  // other bit of the key moves the set.
+  function automatic hash_set_t itt_hash(sess_t session, logic [31:0] itt);
+    logic [SessWidth+31:0] key;
+    hash_set_t remainder;
+    key = {session, itt};
+    remainder = '0;
+    for (int bit_index = SessWidth + 31; bit_index >= 0; bit_index--) begin
+      remainder = {remainder[HashSetWidth-2:0], key[bit_index]} ^
+          (remainder[HashSetWidth-1] ? HashTaps : '0);
     end
-    return folded;
+    return remainder;
   endfunction
 
   // Helpers that read a few fields of a record

@@ -164,6 +164,9 @@ module cw_task_window
   sess_start_t                    execute_setup_q;
   logic                           header_in_flight;
   logic                           wait_free_q;
+  logic                           hash_overflowed;
+  logic                           search_busy;
+  logic                           search_ready;
 
   // The header stays at the head until the execute stage accepts it, so it is picked once at a
   // time. A header that found the free list empty waits for an entry instead of spinning.
@@ -186,7 +189,7 @@ module cw_task_window
       .event_valid    (event_valid),
       .event_session  (event_data.session),
       .head_valid     (head_valid),
-      .head_blocked   (header_in_flight || (wait_free_q && free_count == '0)),
+      .head_blocked   (header_in_flight || search_busy || (wait_free_q && free_count == '0)),
       .head_session   (head_session),
       .setup_valid    (setup_valid && !quota_executing),
       .setup_session  (setup_data.session),
@@ -298,7 +301,6 @@ module cw_task_window
   logic header_duplicate;
   logic header_accept_cmd;
   sn_t header_offset;
-  logic insert_ok;
   hash_loc_t insert_loc;
 
   assign hs = head_session;
@@ -437,6 +439,7 @@ module cw_task_window
   logic               hash_insert;
   logic               hash_remove;
   logic               hash_lookup;
+  logic               hash_search;
   logic               borrow_take;
   logic               borrow_give;
   logic               wait_free_set;
@@ -487,6 +490,7 @@ module cw_task_window
     hash_insert = 1'b0;
     hash_remove = 1'b0;
     hash_lookup = 1'b0;
+    hash_search = 1'b0;
     head_accept = 1'b0;
     free_pop = 1'b0;
     nop_push = 1'b0;
@@ -728,14 +732,11 @@ module cw_task_window
               pass_request.task_index = free_task;
               hash_insert = 1'b1;
               pass_request.hash = insert_loc;
-              if (!insert_ok) begin
-                pass_request.verdict = HDR_TASK_SET_FULL;
-              end else if (head_kind == HDR_COMMAND && !head_info.fast) begin
+              if (head_kind == HDR_COMMAND && !head_info.fast) begin
                 pass_request.verdict = HDR_TO_FIRMWARE;
               end else begin
                 pass_request.verdict = HDR_ACCEPT;
               end
-              pass_request.found = insert_ok;
               if (head_immediate) begin
                 next.held   = current.held + 9'd1;
                 push_mirror = 1'b1;
@@ -773,6 +774,10 @@ module cw_task_window
             pass_request.generation = head_ttt[TaskWidth+3:TaskWidth];
             pass_request.check_generation = 1'b1;
             pass_request.found = head_ttt[31:TaskWidth+4] == '0;
+          end else if (hash_overflowed && !search_ready) begin
+            // Search the tags outside the ways while the header stays at the head
+            hash_lookup = 1'b1;
+            hash_search = 1'b1;
           end else begin
             head_accept = 1'b1;
             pass_valid = 1'b1;
@@ -843,20 +848,24 @@ module cw_task_window
   task_t slot_task;
 
   cw_task_itt u_itt (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .probe_set    (head_hash_set),
-      .probe_session(hs),
-      .probe_itt    (head_itt),
-      .insert_ok    (insert_ok),
-      .insert_loc   (insert_loc),
-      .insert       (hash_insert),
-      .insert_task  (free_task),
-      .remove       (hash_remove),
-      .remove_loc   (ev.hash),
-      .lookup       (hash_lookup),
-      .lookup_found (lookup_found),
-      .lookup_task  (lookup_task)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .probe_set       (head_hash_set),
+      .probe_session   (hs),
+      .probe_itt       (head_itt),
+      .probe_overflowed(hash_overflowed),
+      .insert_loc      (insert_loc),
+      .insert          (hash_insert),
+      .insert_task     (free_task),
+      .remove          (hash_remove),
+      .remove_loc      (ev.hash),
+      .remove_task     (ev.task_index),
+      .lookup          (hash_lookup),
+      .search          (hash_search),
+      .search_busy     (search_busy),
+      .search_ready    (search_ready),
+      .lookup_found    (lookup_found),
+      .lookup_task     (lookup_task)
   );
 
   // Reorder ring slots hold task indices
@@ -1172,7 +1181,7 @@ module cw_task_window
   assign unused = ^{ev.session, su.session, ping_grant, start_session};
 
   // Keep the clock while a ping waits for its timer
-  assign busy = execute_q || pass_q || deliver_pending_q != '0 || submit_pending_q != '0 ||
+  assign busy = execute_q || pass_q || search_busy || deliver_pending_q != '0 || submit_pending_q != '0 ||
       credit_pending_q != '0 || nop_window_due_q != '0 || ping_valid_q || ping_flight_q ||
       ping_due_q != '0 || ping_wait_q;
 

@@ -680,10 +680,20 @@ module tb_task;
     task_cmd.rsp_data  = '0;
   end
 
+  // Commands whose ITT is not the one new_command gives them, by session and ITT
+  int unsigned itt_owner[logic [63:0]];
+
+  function automatic int unsigned image_owner(task_cmd_t image);
+    logic [63:0] key;
+    key = {32'(image.session), image.itt};
+    if (itt_owner.exists(key)) return itt_owner[key];
+    return image.itt ^ 32'h5A00_0000;
+  endfunction
+
   // Once a WRITE has all its data, its image must match the transfer the initiator saw
   function automatic void check_collected(task_cmd_t image);
     int unsigned id;
-    id = image.itt ^ 32'h5A00_0000;
+    id = image_owner(image);
     if (!commands.exists(id) || commands[id].itt != image.itt || commands[id].kind != CMD_WRITE)
       return;
     if (!(image.state inside {TASK_DRAINING, TASK_SUBMITTED, TASK_SENDING, TASK_STATUS_SENT}))
@@ -727,7 +737,7 @@ module tb_task;
   function automatic void check_release(task_cmd_t image);
     int unsigned id;
     int unsigned s;
-    id = image.itt ^ 32'h5A00_0000;
+    id = image_owner(image);
     if (!commands.exists(id) || commands[id].itt != image.itt) return;
     if (!(image.state inside {TASK_SUBMITTED, TASK_FIRMWARE, TASK_SENDING})) return;
     if (commands[id].released || commands[id].immediate) return;
@@ -1870,10 +1880,13 @@ module tb_task;
   endtask
 
   // Send a Data-Out header and check its answer
+  int unsigned itt_lookups = 0;
+
   task automatic send_data_out_header(data_out_t item, output hdr_rsp_t response);
     hdr_req_t request;
     int unsigned id;
     id = item.id;
+    if (!item.solicited) itt_lookups++;
     request = '0;
     request.kind = HDR_DATA_OUT;
     request.conn = conn_t'(commands[id].conn);
@@ -1933,6 +1946,10 @@ module tb_task;
   // ---------------------------------------------------------------------------
   // Phases
   // ---------------------------------------------------------------------------
+  // Quota of every session at setup, random when 0, and unsolicited data allowed in all of them
+  int unsigned setup_quota = 0;
+  bit setup_unsolicited = 1'b0;
+
   task automatic setup_sessions(int unsigned phase);
     for (int unsigned s = 0; s < SessCount; s++) begin
       cfg_store[s] = '0;
@@ -1941,12 +1958,12 @@ module tb_task;
     for (int unsigned s = 0; s < session_count; s++) begin
       session_param_t p;
       sess_cfg_t c;
-      p.initial_r2t = $urandom % 2;
+      p.initial_r2t = setup_unsolicited ? 1'b0 : 1'($urandom % 2);
       p.immediate_data = $urandom % 2;
       p.first_burst = 512 * (1 + $urandom % 8);
       p.max_burst = 512 * (1 + $urandom % 8);
       p.max_outstanding = 1 + $urandom % 4;
-      p.quota = s == 0 ? 8 : 4 + $urandom % 9;
+      p.quota = setup_quota != 0 ? setup_quota : s == 0 ? 8 : 4 + $urandom % 9;
       p.initial_cmd_sn = s == 1 ? 32'hFFFF_FFF0 : $urandom;
       p.tsih = 16'(100 + s + 16 * phase);
       params[s] = p;
@@ -1961,7 +1978,7 @@ module tb_task;
       c.first_burst_len = pdu_len_t'(p.first_burst);
       c.max_burst_len = pdu_len_t'(p.max_burst);
       c.max_outstanding_r2t = 16'(p.max_outstanding);
-      c.quota = s == 0 ? 9'd0 : 9'(p.quota);
+      c.quota = s == 0 && setup_quota == 0 ? 9'd0 : 9'(p.quota);
       c.initial_cmd_sn = p.initial_cmd_sn;
       cfg_store[s] = c;
       next_cmd_sn[s] = p.initial_cmd_sn;
@@ -1978,6 +1995,7 @@ module tb_task;
 
   task automatic clear_models();
     commands.delete();
+    itt_owner.delete();
     live_task.delete();
     pool.delete();
     data_queue.delete();
@@ -4071,6 +4089,172 @@ module tb_task;
     check_windows_full(running);
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // ITT table: all sessions hold the whole table under ITTs numbered alike, or under ITTs that
+  // all hash to one set
+  // ---------------------------------------------------------------------------
+  localparam int unsigned TableRounds = 3;
+
+  // ITTs of each session, in the order the session uses them
+  logic [31:0] session_itts[SessCount][$];
+
+  // Number every session's ITTs alike, from 0x00010000 up in the first and last round and by
+  // 0x00010000 steps in the round between
+  task automatic number_alike(int unsigned per_round);
+    for (int unsigned s = 0; s < SessCount; s++) begin
+      session_itts[s].delete();
+      for (int unsigned n = 0; n < TableRounds * per_round; n++) begin
+        session_itts[s].push_back(n / per_round == 1 ? 32'(n) << 16 : 32'h0001_0000 + 32'(n));
+      end
+    end
+  endtask
+
+  // Give every session distinct ITTs that the hash of the unit places in one set
+  task automatic number_colliding(int unsigned per_round, int unsigned target);
+    for (int unsigned s = 0; s < SessCount; s++) begin
+      logic [31:0] candidate;
+      session_itts[s].delete();
+      candidate = 32'(s);
+      while (session_itts[s].size() < TableRounds * per_round) begin
+        candidate = candidate + 32'h9E37_79B1;
+        if (int'(cw_task_pkg::itt_hash(sess_t'(s), candidate)) == target) begin
+          session_itts[s].push_back(candidate);
+        end
+      end
+    end
+  endtask
+
+  // Report how the ITTs of a round spread over the sets of the hash
+  function automatic void report_spread(int unsigned ids[$], string what);
+    int unsigned per_set[int unsigned];
+    int unsigned most;
+    most = 0;
+    foreach (ids[index]) begin
+      int unsigned set;
+      set = int'(cw_task_pkg::itt_hash(sess_t'(commands[ids[index]].session),
+                                       commands[ids[index]].itt));
+      per_set[set] = per_set.exists(set) ? per_set[set] + 1 : 1;
+      if (per_set[set] > most) most = per_set[set];
+    end
+    $display("[%0d] %s: %0d ITTs in %0d sets, at most %0d in one", cycle, what, ids.size(),
+             per_set.num(), most);
+  endfunction
+
+  // Ask for a task under an ITT that no live task of the session holds
+  task automatic send_unknown_data_out(int unsigned s, logic [31:0] itt);
+    hdr_req_t request;
+    hdr_rsp_t response;
+    request = '0;
+    request.kind = HDR_DATA_OUT;
+    request.conn = conn_t'(s * 4);
+    request.session = sess_t'(s);
+    request.itt = itt;
+    request.ttt = ReservedTag;
+    send_hdr(request, response);
+    if (response.verdict != HDR_PROTOCOL_ERROR) begin
+      fail($sformatf("Data-Out under ITT %h of session %0d, which no task holds: verdict %0d", itt,
+                     s, response.verdict));
+    end
+  endtask
+
+  // Every session opens a window of its share of the table and sends a full window in each
+  // round. Every entry stays live until the round's lookups are done: statuses are acknowledged
+  // only at the end of the round, and unsolicited Data-Out, found by ITT, is sent only once
+  // every command holds its entry. A command whose data digest fails is sent again later under
+  // the same ITT.
+  task automatic run_itt_table(bit colliding);
+    int unsigned quota;
+    int unsigned target;
+    string what;
+    quota = TaskCount / SessCount;
+    session_count = SessCount;
+    what = colliding ? "ITTs in one set" : "ITTs numbered alike";
+    setup_quota = quota;
+    setup_unsolicited = 1'b1;
+    reset_unit(0);
+    target = $urandom % (TaskCount / 2);
+    if (colliding) number_colliding(quota, target);
+    else number_alike(quota);
+
+    for (int unsigned round = 0; round < TableRounds; round++) begin
+      int unsigned ids[$];
+      int unsigned lookups;
+      int unsigned retries;
+      longint unsigned waited;
+      check_windows_full();
+      lookups = itt_lookups;
+      retries = 0;
+      hold_acked = 1'b1;
+      for (int unsigned s = 0; s < session_count; s++) begin
+        for (int unsigned k = 0; k < quota; k++) begin
+          int unsigned id;
+          id = new_command(s, chance(50) ? CMD_READ : CMD_WRITE, next_cmd_sn[s] + 32'(k));
+          commands[id].itt = session_itts[s][round*quota+k];
+          itt_owner[{32'(s), commands[id].itt}] = id;
+          ids.push_back(id);
+        end
+        next_cmd_sn[s] += quota;
+      end
+      report_spread(ids, $sformatf("%s, round %0d", what, round));
+      shuffle(ids);
+      foreach (ids[index]) send_command(ids[index]);
+
+      // Send again every command whose digest failed
+      waited = 0;
+      while (pool.size() != 0) begin
+        if (commands[pool[0]].retry_after <= cycle) begin
+          send_command(pool.pop_front());
+          retries++;
+        end else begin
+          @(posedge clk);
+          if (++waited > 20000) fail($sformatf("%s: retries not sent", what));
+        end
+      end
+      if (live_task.size() != TaskCount || dut.u_free.count != 0) begin
+        fail($sformatf("%s, round %0d: %0d tasks live, %0d entries free", what, round,
+                       live_task.size(), dut.u_free.count));
+      end
+      $display("[%0d] %s, round %0d: all %0d entries taken", cycle, what, round, TaskCount);
+
+      // Look tasks up by ITT with the table full, among ITTs that no task holds
+      for (int unsigned s = 0; s < session_count; s += 5) begin
+        send_unknown_data_out(s, session_itts[s][((round + 1) % TableRounds)*quota]);
+      end
+      waited = 0;
+      while (finished != created || data_queue.size() != 0) begin
+        if (data_queue.size() != 0) begin
+          send_data_out();
+          waited = 0;
+        end else begin
+          @(posedge clk);
+          if (++waited > 20000) begin
+            fail($sformatf("%s, round %0d: %0d of %0d finished", what, round, finished, created));
+          end
+        end
+      end
+      if (live_task.size() != TaskCount) fail("a task was freed before its status was acknowledged");
+
+      // Acknowledge every status, which frees the table
+      foreach (ids[index]) begin
+        int unsigned id;
+        id = ids[index];
+        done_jobs.push_back('{due: cycle + 1, done: '{kind: TXDONE_ACKED,
+            task_index: task_t'(commands[id].task_index), stat_sn: commands[id].stat_sn}});
+      end
+      hold_acked = 1'b0;
+      waited = 0;
+      while (live_task.size() != 0) begin
+        @(posedge clk);
+        if (++waited > 20000) fail($sformatf("%s: %0d tasks still live", what, live_task.size()));
+      end
+      $display("[%0d] %s, round %0d: %0d commands finished, %0d found by ITT, %0d sent again",
+               cycle, what, round, finished, itt_lookups - lookups, retries);
+      if (itt_lookups == lookups || retries == 0) fail("a round found no task by ITT or sent none again");
+    end
+    check_windows_full();
+  endtask
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("commands=%d", commands_per_phase));
@@ -4132,6 +4316,10 @@ module tb_task;
       run_quota_change(1'b1);
     end else if (scenario == "quota_command") begin
       run_quota_change(1'b0);
+    end else if (scenario == "itt_alike") begin
+      run_itt_table(1'b0);
+    end else if (scenario == "itt_collide") begin
+      run_itt_table(1'b1);
     end else begin
       for (int unsigned phase = 0; phase <= reset_phases; phase++) begin
         reset_unit(phase);
