@@ -2162,13 +2162,5 @@ Coverage of the design review
 Open failures
 -------------
 
-The runs that ``dv/known_failures.txt`` lists fail with the reasons given there. The table gives the cases
-behind them. Runs are named as test/run.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Runs
-     - Stimulus
-     - Expected
-     - Seen
+The runs that ``dv/known_failures.txt`` lists fail with the reasons given there. Runs are named as
+test/run.
