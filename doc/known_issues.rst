@@ -135,11 +135,11 @@ Targets
        (``make synth``). Hold at BC fails by at most 44.9 ps on 19,362 endpoints before hold repair, which
        only the layout does, and the unbuffered reset net has -588.6 ps of setup, which buffering in layout
        must fix. The previous version's RTL gave +32.5 ps in the same target with task's RTL unchanged, so
-       the figure moves by about 150 ps between runs. tcprx alone misses setup at WC by 54.6 ps on 11 paths
-       from input to output ports under the 1,024 ps input and output delays of a unit run
-       (``make synth-units UNITS="tcprx pdutx"``), nine of them from ``fs_read_data.valid`` to
-       ``rx_chunk.data`` and two from ``conn_cmd.valid``, which the whole design meets. No layout has
-       confirmed any of these figures
+       the figure moves by about 150 ps between runs. tcprx alone misses setup at WC by 30.4 ps on one
+       path, from ``time_base`` to the delayed-ACK deadline register of its first decision stage, under
+       the 1,024 ps input and output delays of a unit run (``make synth UNIT=tcprx``). Its paths from
+       input to output ports meet with +11.4 ps in that run, and the whole design meets both. No layout
+       has confirmed any of these figures
    * - coverage
      - 90% of the line and branch points of every unit and of the whole RTL, and every cover point hit
      - lines and branches met by every unit and every library cell, 97.8% of line and 97.2% of branch
@@ -273,7 +273,7 @@ Receive and transmit
 - The frame store read of a segment, its chunk beats and the read queue's head are now passed on in the
   cycle they appear when nothing is queued, so ``fs_read_req`` and ``rx_chunk`` depend combinationally on
   the expander registers and on ``fs_read_data``. These paths meet the clock in the whole design (``make synth``),
-  but tcprx alone misses by up to 54.6 ps on them under a unit run's port delays (``make synth-units``).
+  and tcprx alone meets them with +55.1 ps under a unit run's port delays (``make synth UNIT=tcprx``).
 - ``top/axi_error_drain`` injects the error at the top level. It checks that no byte from above the hole is
   placed and that the WRITE never reaches the backend, so it cannot tell whether a byte of the failed burst
   reached pdurx without being placed.

@@ -378,7 +378,7 @@ the transfer. Channels marked *never blocks* have their ready tied high at the c
      - fw
      - tcprx, tcptx, pdurx, pdutx
      - ``conn_cmd_t``
-     - Open, FIN, drop, close and stop.
+     - Open, FIN, drop, close, stop and update.
    * - ``erl_tcptx_cmd``, ``erl_pdurx_cmd``, ``pdurx_stopped``
      - erl, erl, pdurx
      - tcptx, pdurx, erl

@@ -31,6 +31,15 @@ with every 32-bit sequence compare in a stage of its own, and commits from the
 third: the new receive context is written back and every message of the item
 is queued in the same cycle.
 
+A command of firmware is taken into a one-entry command register whenever the
+register is empty, without waiting for the pipeline, and the register passes it
+on to the entry. While the register holds a command, segments are not taken,
+so a segment taken after a command is handled after it. CONN_FIN and
+CONN_UPDATE change nothing in the unit. They are taken in any cycle, even with
+the register full, and dropped. Firmware waits for its commands to be taken,
+and the receive path can wait for firmware (pdurx waits for task, and task for
+the exception queue), so the take of a command must never wait for the pipeline.
+
 The ``rate`` run reports the cycles from the take of a lone in-order segment
 to its commit, taken as the cycle before its ACK fields leave. With the
 testbench's context model it measures 8 cycles. That run was not made on the
@@ -362,8 +371,12 @@ write or drain is outstanding                down only after every DRAM write ha
                                              drain read is outstanding. A report that arrives
                                              afterwards finds the connection down and changes
                                              nothing
-CONN_OPEN                                    accepted only when no report is queued or in flight,
-                                             and it waits at commit like a stop
+CONN_OPEN                                    accepted only when no report is queued or in flight.
+                                             It waits at commit like a stop only when the connection
+                                             is ESTABLISHED or CLOSE-WAIT. In any other state the
+                                             connection has no write or extent left, because every
+                                             way into that state waited at commit, and a segment of
+                                             a connection in that state starts neither
 reset in mid-drain or with writes open       the pipeline, the extents, pieces and reports are
                                              emptied. Bytes left in DRAM are never read, because
                                              every connection must be opened again, which clears
@@ -371,7 +384,10 @@ reset in mid-drain or with writes open       the pipeline, the extents, pieces a
 ============================================ =====================================================
 
 The wait at commit is global (every write and every extent of the unit), which
-is simple and only delays the rare stop.
+is simple and only delays the rare stop. Note that the drain waits for pdurx, so
+a stop or an exact RST holds the pipeline, and with it any open in the command
+register, for as long as pdurx holds ``rx_chunk``. CONN_FIN and CONN_UPDATE are
+still taken meanwhile.
 
 Context
 ^^^^^^^
@@ -441,7 +457,8 @@ Messages
 Port           Dir     Content and rules
 ============== ======= =================================================================
 rx_segment     in      segment descriptor, after the checksum verdict
-conn_cmd       in      CONN_OPEN, CONN_DROP, CONN_STOP, CONN_CLOSE, CONN_FIN
+conn_cmd       in      CONN_OPEN, CONN_DROP, CONN_STOP, CONN_CLOSE, and CONN_FIN and
+                       CONN_UPDATE, which are dropped at the take
 erl_cmd        in      CONN_STOP of each stop that erl makes
 fs_read_req    out     frame store read of each delivered segment and of each gap to store
 fs_read_data   in      payload beats, first byte in lane 0
@@ -572,6 +589,16 @@ hold_random      holds raised and dropped at random on several connections
                  that delivers a byte fails the run
 hold_random_8    the same over eight connections with a 64 KiB area and 50%
                  ready on the frame store and DMA
+open_stalled     ``rx_chunk`` stopped for good with an extent queued, then an
+                 open of a closed connection must commit and segments of other
+                 connections must pass it, and CONN_UPDATE and CONN_FIN must be
+                 taken within 1,000 cycles. Every byte comes out once
+                 ``rx_chunk`` restarts
+update_stalled   the same with a stop waiting at commit for the drain and
+                 segments waiting at the entry: an open fills the command
+                 register, and CONN_UPDATE and CONN_FIN must still be taken
+                 within 1,000 cycles, while the stop commits only after
+                 ``rx_chunk`` restarts
 cut_ack          eight descriptors of cut frames with and without payload, in
                  order and ahead of a block, some with SACK blocks, must pass
                  their ACK fields on with the length as sent and without a

@@ -8,6 +8,7 @@ module cw_tcprx_checker
     input logic                  busy,
     input logic                  segment_ready,
     input logic                  command_ready,
+    input logic                  command_enter,
     input logic                  chunk_valid,
     input logic                  chunk_ready,
     input rx_chunk_t             chunk_data,
@@ -158,7 +159,7 @@ module cw_tcprx_checker
   else $error("cw_tcprx: item queue overflow");
   assert property (@(posedge clk) disable iff (!rst_n) in_flight <= 3'd4)
   else $error("cw_tcprx: more than four items in flight");
-  assert property (@(posedge clk) disable iff (!rst_n) (segment_ready || command_ready) |->
+  assert property (@(posedge clk) disable iff (!rst_n) (segment_ready || command_enter) |->
       in_flight < 3'd3)
   else $error("cw_tcprx: a segment or command took the place kept for a report");
   assert property (@(posedge clk) disable iff (!rst_n) side_pop |-> side_valid)
@@ -265,6 +266,7 @@ bind cw_tcprx cw_tcprx_checker u_cw_tcprx_checker (
     .busy             (busy),
     .segment_ready    (rx_segment.ready),
     .command_ready    (conn_cmd.ready),
+    .command_enter    (command_enter),
     .chunk_valid      (rx_chunk.valid),
     .chunk_ready      (rx_chunk.ready),
     .chunk_data       (rx_chunk.data),

@@ -76,6 +76,10 @@ module cw_tcprx
   logic                           command_pick;
   logic                           segment_take;
   logic                           command_take;
+  logic                           command_direct;
+  logic                           command_queued;
+  logic                           command_enter;
+  conn_cmd_t                      command_q;
   logic                           command_waiting;
   logic                           command_valid;
   conn_cmd_t                      command_data;
@@ -138,22 +142,46 @@ module cw_tcprx
   assign segment_open = entry_open && in_flight_q < SegmentLimit;
   // Reports go first. A command waits until no report is queued or in flight,
   // so a report never reaches a connection opened after it was raised.
-  // The turn alternates only while both a segment and a command wait, so a lone segment is taken
-  // in the cycle it arrives
+  // A command of firmware in the register goes before segments, so segments taken after it are
+  // handled after it. Otherwise the turn alternates only while both a segment and a stop of erl
+  // wait, so a lone segment is taken in the cycle it arrives.
   assign report_take = entry_open && report_waiting;
-  assign command_pick = !report_waiting && (turn_command_q || !rx_segment.valid) &&
-      reports_in_flight_q == '0;
-  assign rx_segment.ready = segment_open && !report_waiting &&
+  assign command_pick = !report_waiting && reports_in_flight_q == '0 &&
+      (command_queued || turn_command_q || !rx_segment.valid);
+  assign rx_segment.ready = segment_open && !report_waiting && !command_queued &&
       (!turn_command_q || !command_waiting);
-  assign conn_cmd.ready = segment_open && command_pick;
-  assign command_waiting = (conn_cmd.valid || erl_cmd.valid) && reports_in_flight_q == '0;
+  assign command_waiting = (command_queued || erl_cmd.valid) && reports_in_flight_q == '0;
   assign segment_take = rx_segment.valid && rx_segment.ready;
-  assign command_take = (conn_cmd.valid && conn_cmd.ready) || (erl_cmd.valid && erl_cmd.ready);
+  assign command_enter = command_queued && segment_open && command_pick;
+  assign command_take = command_enter || (erl_cmd.valid && erl_cmd.ready);
+
+  // Take a command of firmware into a register, and drop CONN_FIN and CONN_UPDATE there, because
+  // they leave the receive context as it is. Firmware waits for its commands while the receive
+  // path may wait for firmware, so the take must not wait for the pipeline. A full register
+  // still takes the commands that are dropped.
+  assign command_direct = conn_cmd.data.op inside {CONN_FIN, CONN_UPDATE};
+  assign conn_cmd.ready = rst_n && init_done_q && (!command_queued || command_direct);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      command_queued <= 1'b0;
+    end else if (conn_cmd.valid && conn_cmd.ready && !command_direct) begin
+      command_queued <= 1'b1;
+    end else if (command_enter) begin
+      command_queued <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (conn_cmd.valid && conn_cmd.ready && !command_direct) begin
+      command_q <= conn_cmd.data;
+    end
+  end
 
   // The stops of erl share the command entry, after the commands of firmware
-  assign erl_cmd.ready = segment_open && command_pick && !conn_cmd.valid;
-  assign command_valid = conn_cmd.valid || erl_cmd.valid;
-  assign command_data = conn_cmd.valid ? conn_cmd.data : erl_cmd.data;
+  assign erl_cmd.ready = segment_open && command_pick && !command_queued;
+  assign command_valid = command_queued || erl_cmd.valid;
+  assign command_data = command_queued ? command_q : erl_cmd.data;
   assign take = segment_take || command_take || report_take;
 
   cw_fifo #(
@@ -755,8 +783,8 @@ module cw_tcprx
 
 
   // A take counts as busy, because its reads leave in the same cycle
-  assign busy = take || in_flight_q != '0 || issue_valid_q || request_valid_q || write_valid_q ||
-      wait_count != '0 || rx_count != '0 || tx_count != '0 || cfg_count != '0 ||
+  assign busy = take || command_queued || in_flight_q != '0 || issue_valid_q || request_valid_q ||
+      write_valid_q || wait_count != '0 || rx_count != '0 || tx_count != '0 || cfg_count != '0 ||
       ack_count != '0 || event_count != '0 || drop_count != '0 || timer_count != '0 ||
       conn_event_count != '0 || side_count != '0 || deliver_busy || reassembly_busy || report_count != '0 ||
       reports_in_flight_q != '0;

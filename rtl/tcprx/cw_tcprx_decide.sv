@@ -659,9 +659,11 @@ module cw_tcprx_decide
     result.send_extent = stored_in_order;
     result.extent = '{conn: d3_segment.conn, start: d3_old.rcv_nxt, stop: stored_rcv_nxt};
 
-    // Stopping a connection waits for its reassembly writes and drain
-    result.needs_quiet = conn_down || (d3_item_q.command && d3_item_q.op != CONN_FIN &&
-        d3_item_q.op != CONN_UPDATE);
+    // Stopping a connection waits for its reassembly writes and drain. An open waits only when the
+    // connection is still open, because every way to another state waited for them already and a
+    // connection in another state starts neither a write nor an extent.
+    result.needs_quiet = conn_down || stop_command || (d3_item_q.command &&
+        d3_item_q.op == CONN_OPEN && d3_old.state inside {TCP_ESTABLISHED, TCP_CLOSE_WAIT});
   end
 
   // Commit from this stage, so the result is not registered again

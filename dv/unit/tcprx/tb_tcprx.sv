@@ -180,6 +180,7 @@ module tb_tcprx;
   int          stored_segments;
   int          drained_extents;
   int          ooo_drops;
+  bit          chunks_stopped;
 
   localparam addr_t AreaBase = 40'h10_0000_0000;
 
@@ -865,6 +866,9 @@ module tb_tcprx;
       default: begin
       end
     endcase
+
+    // Expect no write-back for CONN_FIN and CONN_UPDATE, which are taken at once and dropped
+    if (command.op inside {CONN_FIN, CONN_UPDATE}) return;
     expect_context(conn);
 
     // A drain still running finishes first, and its report then finds the
@@ -1260,7 +1264,7 @@ module tb_tcprx;
         void'(expect_conn_event.pop_front());
         checked_conn_events++;
       end
-      rx_chunk.ready <= $urandom_range(0, 99) < ready_percent;
+      rx_chunk.ready <= !chunks_stopped && $urandom_range(0, 99) < ready_percent;
       ack_fields.ready <= $urandom_range(0, 99) < ready_percent;
       rx_event.ready <= $urandom_range(0, 99) < ready_percent;
       timer_cmd.ready <= $urandom_range(0, 99) < ready_percent;
@@ -1377,6 +1381,29 @@ module tb_tcprx;
     action = '{command: 1'b1, conn_command: '{op: op, conn: conn}, segment: '0};
     submit(action, 1'b1);
     while (command_queue.size() != 0) @(posedge clk);
+  endtask
+
+  // Offer a command at once, beside the segments already queued
+  task automatic offer_command(conn_op_e op, conn_t conn);
+    conn_cmd_t command;
+    command = '{op: op, conn: conn};
+    model_command(command);
+    command_queue.push_back(command);
+  endtask
+
+  // Fail unless every offered command is taken within the given cycles
+  task automatic expect_commands_taken(int cycles, string step);
+    int guard;
+    guard = 0;
+    while (command_queue.size() != 0) begin
+      @(posedge clk);
+      guard++;
+      if (guard > cycles) begin
+        fail($sformatf("%s: %s of connection %0d not taken in %0d cycles", step,
+                       command_queue[0].op.name(), command_queue[0].conn, cycles));
+      end
+    end
+    $display("[%0t] %s: commands taken after %0d cycles", $time, step, guard);
   endtask
 
   task automatic send_segment(rx_segment_t segment, bit wait_done = 1'b1);
@@ -2287,6 +2314,69 @@ module tb_tcprx;
         if (checked_drops != 0) fail("a drop counter moved");
         if (hold_changes < 20) fail("too few hold changes");
       end
+      "open_stalled", "update_stalled": begin
+        bit open_case;
+        int waiting;
+        open_case = scenario == "open_stalled";
+
+        // Stop rx_chunk for good with an extent of connection 0 queued behind its in-order bytes
+        at(0, 1000, 300);
+        wait_idle();
+        chunks_stopped = 1'b1;
+        at(0, 0, 1000);
+        repeat (300) @(posedge clk);
+        if (dut.quiet) fail("the drain went quiet with rx_chunk stopped");
+
+        // Put an item in front that waits at commit for good, an open of a new connection or a
+        // stop of connection 1
+        if (open_case) begin
+          configure(conns, $urandom());
+          offer_command(CONN_OPEN, conn_t'(conns));
+        end else begin
+          offer_command(CONN_STOP, 1);
+        end
+        expect_commands_taken(1000, "first command");
+
+        // Fill the entry with segments without payload of the other connections
+        for (int round = 0; round < 4; round++) begin
+          for (int conn = 2; conn < int'(conns); conn++) begin
+            send_segment(plain_segment(conn, model[conn].rcv_nxt, 0), 1'b0);
+          end
+        end
+        while (actions.size() != 0) @(posedge clk);
+        repeat (100) @(posedge clk);
+        waiting = segment_queue.size();
+        $display("[%0t] %0d segments wait at the entry, rx_chunk stopped", $time, waiting);
+
+        // Firmware waits for these while the receive path waits for firmware. Behind the stop, an
+        // open fills the command register first, and the dropped commands must pass it.
+        if (!open_case) begin
+          configure(conns, $urandom());
+          offer_command(CONN_OPEN, conn_t'(conns));
+        end
+        offer_command(CONN_UPDATE, 2);
+        offer_command(CONN_FIN, 3);
+        offer_command(CONN_UPDATE, 1);
+        expect_commands_taken(1000, "commands behind the stalled item");
+
+        // An open of a closed connection commits without the drain, a stop still waits for it
+        repeat (1000) @(posedge clk);
+        if (open_case) begin
+          if (segment_queue.size() != 0) fail("segments still wait behind the open");
+          if (rx_memory[conns].state != TCP_ESTABLISHED) fail("the open did not commit");
+        end else begin
+          if (rx_memory[1].state != TCP_ESTABLISHED) fail("the stop committed with a drain open");
+        end
+
+        // Restart rx_chunk, and every byte and context must come out as modeled
+        chunks_stopped = 1'b0;
+        wait_idle();
+        if (!open_case && rx_memory[1].state != TCP_DOWN) fail("the stop never committed");
+        if (rx_memory[conns].state != TCP_ESTABLISHED) fail("the open never committed");
+        if (!open_case) begin
+          send_command(CONN_OPEN, 1);
+        end
+      end
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
     fill_all(0);
@@ -2397,6 +2487,7 @@ module tb_tcprx;
     reports_at_once = 1'b1;
     hold_reads = 1'b0;
     hold_write_done = 1'b0;
+    chunks_stopped = 1'b0;
     measure_drain = 1'b0;
     cfg.init_done <= 1'b1;
     cfg.cfg <= '0;
