@@ -242,6 +242,12 @@ both sides (``+digests``, ``+initial_r2t``, ``+immediate``, ``+fbl``, ``+mbl``, 
        old epoch after the new epoch is set
      - first cycle after reset, stale completions dropped (any PDU for them fails the scoreboard), new login,
        READ and WRITE
+   * - ``cq_reset_first_doorbell``, ``cq_reset_first_doorbell_plain``
+     - traffic, then a block and AXI port reset while one READ is at the backend. After the set-up
+       (``RegBeCqShift`` 6, a new epoch, drained and enable bits) and before any command, the backend
+       completes that READ with the old epoch at index 0 and writes 1 to ``RegBeCqDoorbell``
+     - ``RegBeCqHead`` reads 0 after the set-up and 1 within 2,000 cycles of the doorbell, no PDU for the
+       stale completion, then a new login, READ and WRITE, and ``RegBeCqHead`` equal to the backend's tail
    * - ``corpus``
      - every case of ``dv/tests/cases/corpus/corpus.txt`` sent alone through the MAC, next to an idle IPv4
        connection and an idle IPv6 connection on VLAN 100; ``rst_exact`` last
@@ -1295,6 +1301,25 @@ gets its own delay of 0 to 3000 cycles towards the block.
      - 32 sessions of two IPv4 connections, 1500-byte frames, no digests, 4 KiB READs at random LBAs at depth
        4 on each connection, backend latency 31,250 cycles (80 us)
      - at least 600,000 commands a second (the specification's figure)
+   * - ``login_queue_full_1`` to ``_4``
+     - one session of one connection runs READs and WRITEs of 1 to 16 blocks at depth 8. A second
+       connection logs in, and firmware holds its final Login Request for 30,000 cycles after the pop,
+       popping nothing. Meanwhile it hands over the 62 other connections, whose handshakes it had kept
+       back, and the 30 leading ones send their Login Requests, so the exception queue fills and the
+       rest wait. Firmware then writes the configuration and ``CONN_UPDATE``
+     - every connection, table and context command clears its busy bit within 10,000 cycles, the
+       exception queue was not empty and at least one Login Request waited behind it at the
+       ``CONN_UPDATE``, all 64 logins end within 2,000,000 cycles, then a checked READ on every new
+       connection. The loaded session completes a command at least every 100,000 cycles, each checked
+       against the flash model and the scoreboard, the block's ACK moves within 100,000 cycles whenever an
+       initiator has more than one byte outstanding, and no frame is dropped as ``DROP_STORE_FULL``
+   * - ``login_queue_join_1``, ``_2``
+     - as above with the second connection joining the loaded session
+     - as above
+   * - ``login_queue_at_once_1`` to ``_4``
+     - as above with READs alone and no hold, with all 63 logins started at once once every connection
+       has been handed over
+     - as above
    * - ``rx_line_rate``
      - eight sessions of one IPv4 connection without timestamps, half with a VLAN tag, a READ on each, then
        512 pure ACKs of 64 bytes (8 beats) back to back with no idle cycle, in turn on the eight connections

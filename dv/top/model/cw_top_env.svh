@@ -245,11 +245,13 @@ class cw_top_env;
     finish_link(link, leader);
   endtask
 
-  // First half of open_link: the SYN, the handover and the session binding
+  // First half of open_link: the SYN, the session binding and, unless wait_handover is 0, the
+  // wait for the handover
   task start_link(cw_top_link link, cw_tb_iscsi_params params, bit ipv6 = 0, bit vlan = 0,
                   bit [15:0] vlan_tci = 16'h0064, bit [47:0] isid = 48'h80_1234_5678_00,
                   cw_top_link leader = null, bit [15:0] port = 0,
-                  cw_tb_tcp_config settings = null, cw_top_fw_policy target = null);
+                  cw_tb_tcp_config settings = null, cw_top_fw_policy target = null,
+                  bit wait_handover = 1);
     cw_tb_iscsi_params offer = params.copy();
     if (settings == null) settings = tcp_cfg;
     link.port = port != 0 ? port : 16'(40001 + connects);
@@ -317,7 +319,7 @@ class cw_top_env;
                        vlan,
                        link.params.session
                        ));
-    fw.wait_port_handed_over(link.port, link.index);
+    if (wait_handover) fw.wait_port_handed_over(link.port, link.index);
   endtask
 
   // Second half of open_link: the login and the values the model predicts from

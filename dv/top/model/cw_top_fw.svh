@@ -68,6 +68,14 @@ class cw_top_fw_listener;
   endfunction
 endclass
 
+typedef class cw_top_fw_conn;
+
+// Called once a login is complete, before firmware writes its configuration
+class cw_top_fw_login_hook;
+  virtual task before_update(cw_top_fw_conn conn);
+  endtask
+endclass
+
 // What firmware knows of one connection
 class cw_top_fw_conn;
   int unsigned index;
@@ -154,6 +162,19 @@ class cw_top_fw;
 
   // leave the exception queue unread, so requests stay outstanding
   bit hold_exceptions;
+
+  // keep connections whose handshake is done in deferred and deferred_acks instead of handing
+  // them over, so a test can hand them over later with hand_over
+  bit defer_handover;
+  cw_top_fw_conn deferred[$];
+  cw_tb_segment deferred_acks[$];
+
+  // cycles a connection, table or context command may stay busy, 0 for the polling limit alone,
+  // and the longest wait seen
+  longint unsigned command_bound;
+  longint unsigned command_longest;
+
+  cw_top_fw_login_hook login_hook;
 
   // keepalive on every connection handed over
   bit keepalive;
@@ -343,13 +364,29 @@ class cw_top_fw;
   //--------------------------------------------------------------------------------------------
   // Indirect context access
 
+  // Poll a command's busy bit, within command_bound cycles when one is set
+  task wait_command(bit [15:0] address, int unsigned bit_index, output bit [31:0] status,
+                    input string what);
+    longint unsigned started = cw_tb_time::cycle;
+    if (command_bound == 0) apb.wait_clear(address, bit_index, status);
+    else
+      do begin
+        apb.read(address, status);
+        if (status[bit_index] && cw_tb_time::cycle - started > command_bound)
+          fail($sformatf("%s still busy after %0d cycles (status 0x%08x, bound %0d)", what,
+                         cw_tb_time::cycle - started, status, command_bound));
+      end while (status[bit_index]);
+    if (cw_tb_time::cycle - started > command_longest)
+      command_longest = cw_tb_time::cycle - started;
+  endtask
+
   task ctx_write(ctx_table_e table_id, int unsigned index, bit [1023:0] data, int unsigned bits);
     bit [31:0] status;
     for (int unsigned word = 0; word < (bits + 31) / 32; word++)
       apb.write(16'(RegCtxData + 4 * word), data[32*word+:32]);
     apb.write(RegCtxSelect, cw_top_regs::ctx_select(table_id, index));
     apb.write(RegCtxCmd, cw_top_regs::ctx_command(1));
-    apb.wait_clear(RegCtxStatus, cw_top_regs::CtxBusyBit, status);
+    wait_command(RegCtxStatus, cw_top_regs::CtxBusyBit, status, "context write");
     if (status[cw_top_regs::CtxErrorBit])
       fail($sformatf("context write of %s entry %0d reported an error", table_id.name(), index));
   endtask
@@ -361,7 +398,7 @@ class cw_top_fw;
     data = '0;
     apb.write(RegCtxSelect, cw_top_regs::ctx_select(table_id, index));
     apb.write(RegCtxCmd, cw_top_regs::ctx_command(0));
-    apb.wait_clear(RegCtxStatus, cw_top_regs::CtxBusyBit, status);
+    wait_command(RegCtxStatus, cw_top_regs::CtxBusyBit, status, "context read");
     if (status[cw_top_regs::CtxErrorBit])
       fail($sformatf("context read of %s entry %0d reported an error", table_id.name(), index));
     for (int unsigned word = 0; word < (bits + 31) / 32; word++) begin
@@ -450,13 +487,15 @@ class cw_top_fw;
   task conn_command(conn_op_e op, int unsigned conn);
     bit [31:0] status;
     apb.write(RegConnCmd, cw_top_regs::conn_command(op, conn));
-    apb.wait_clear(RegConnCmdStatus, cw_top_regs::ConnCmdPendingBit, status);
+    wait_command(RegConnCmdStatus, cw_top_regs::ConnCmdPendingBit, status,
+                 $sformatf("%s of connection %0d", op.name(), conn));
   endtask
 
   task table_command(conn_table_op_e op, int unsigned conn, output conn_table_status_e result);
     bit [31:0] status;
     apb.write(RegConnTableCmd, cw_top_regs::table_command(op, conn));
-    apb.wait_clear(RegConnTableStatus, cw_top_regs::TableBusyBit, status);
+    wait_command(RegConnTableStatus, cw_top_regs::TableBusyBit, status,
+                 $sformatf("table %s of connection %0d", op.name(), conn));
     if (!status[cw_top_regs::TableDoneBit] || cw_top_regs::table_conn(status) != conn)
       fail($sformatf("connection table %s of %0d ended with status 0x%08x", op.name(), conn, status
            ));
@@ -574,6 +613,13 @@ class cw_top_fw;
     if (conn != null && !conn.handed_over && segment.has(
             TCP_ACK
         ) && segment.ack == conn.iss + 1) begin
+      if (defer_handover) begin
+        foreach (deferred[i]) if (deferred[i] == conn) return;
+        deferred.push_back(conn);
+        deferred_acks.push_back(segment);
+        info($sformatf("handover of connection %0d deferred", conn.index));
+        return;
+      end
       hand_over(conn, segment);
       return;
     end
@@ -969,6 +1015,7 @@ class cw_top_fw;
     if (final_response) begin
       bit [31:0] exp_cmd_sn;
       bit [31:0] max_cmd_sn;
+      if (login_hook != null) login_hook.before_update(conn);
       write_negotiated(conn, conn.stat_sn + 1);
       conn_command(CONN_UPDATE, conn.index);
       read_window(conn.session, conn.tsih, exp_cmd_sn, max_cmd_sn);

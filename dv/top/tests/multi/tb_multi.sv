@@ -21,6 +21,7 @@ module tb_multi;
   `include "multi_receive_stall.svh"
   `include "multi_receive_mix.svh"
   `include "multi_flood.svh"
+  `include "multi_login_queue.svh"
 
   // Pick the scenario from the run line
   initial begin : main
@@ -46,6 +47,7 @@ module tb_multi;
       "receive_stall": scenario_receive_stall();
       "receive_mix": scenario_receive_mix();
       "flood": scenario_flood();
+      "login_queue": scenario_login_queue();
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase
 

@@ -23,6 +23,7 @@ module tb_top;
   `include "top_backend_enable.svh"
   `include "top_latency_mid.svh"
   `include "top_tcp_limits.svh"
+  `include "top_cq_reset.svh"
 
   // Pick the scenario from the run line
   initial begin : main
@@ -47,6 +48,7 @@ module tb_top;
       "backend_enable": scenario_backend_enable();
       "latency_mid": scenario_latency_mid();
       "tcp_limits": scenario_tcp_limits();
+      "cq_reset": scenario_cq_reset();
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase
 
