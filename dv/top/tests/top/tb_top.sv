@@ -24,6 +24,7 @@ module tb_top;
   `include "top_latency_mid.svh"
   `include "top_tcp_limits.svh"
   `include "top_command_pair.svh"
+  `include "top_cq_reset.svh"
 
   // Pick the scenario from the run line
   initial begin : main
@@ -49,6 +50,7 @@ module tb_top;
       "latency_mid": scenario_latency_mid();
       "tcp_limits": scenario_tcp_limits();
       "command_pair": scenario_command_pair();
+      "cq_reset": scenario_cq_reset();
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase
 
