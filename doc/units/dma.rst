@@ -111,13 +111,14 @@ as its first beat is held, and the W channel waits at most for beats that arrive
 entry's AW is therefore valid two cycles after its request is accepted.
 
 A write of ``REGION_BACKEND_DB`` (the backend doorbell) is held until every earlier burst of its client has
-its B response, so the entries it announces are in DRAM before the backend can see the new tail. Its AW is
-valid two cycles after that B response. Once any write of the client has failed, no doorbell burst of the
+its B response, so the entries it announces are in DRAM before the backend can see the new tail. A B
+response counts for the hold in the cycle it arrives, so the doorbell's AW is valid in the next cycle. Once any write of the client has failed, no doorbell burst of the
 client is issued again before reset. Its beats are dropped and its request completes with ``error``,
 because a doorbell past a failed entry would let the backend run a stale one. The W channel sends the bursts in AW order, one beat a
-cycle, with the client's strobes unchanged and ``wlast`` on the burst's final beat. A W beat can be offered
-as soon as its AW is valid, before the AW handshake, because an AXI master must not wait for ``awready``
-before it drives ``wvalid``.
+cycle, with the client's strobes unchanged and ``wlast`` on the burst's final beat. When no earlier burst
+is still waiting for its W beats, the first beat of a burst is valid in the same cycle as its AW. W beats
+do not wait for the AW handshake, because an AXI master must not wait for ``awready`` before it drives
+``wvalid``.
 
 B responses may return in any order across IDs. Each client retires its bursts in issue order and raises
 ``done_valid`` for one cycle when the last burst of a request retires, with the request's tag and

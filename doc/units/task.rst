@@ -393,7 +393,7 @@ other engine source asks in that cycle. Otherwise it is queued and takes its tur
 arbiter, because its valid arrives late in the cycle and the task index it selects loads every
 copy of the record read address. The entry's beats go to dma from the cycle its request is
 accepted, and its doorbell request follows two cycles after the entry request, so dma can issue
-the doorbell's AW two cycles after the entry's B. The specification's budget from the last byte
+the doorbell's AW in the cycle after the entry's B. The specification's budget from the last byte
 of a Command PDU to the backend doorbell is 80 cycles. ``make test``, run ``top/perf``,
 measures it, and the known issues give the figure.
 

@@ -114,6 +114,8 @@ module cw_dma
   logic                                                            order_valid;
   order_t                                                          order_push;
   order_t                                                          order_head;
+  order_t                                                          w_order;
+  logic                                                            w_bypass;
   logic            [ $clog2(OrderDepth+1)-1:0]                     order_count;
   logic                                                            w_load;
   logic                                                            w_end;
@@ -257,8 +259,7 @@ module cw_dma
   for (genvar client = 0; client < DmaWriteClients; client++) begin : g_write
     assign b_valid[client] = m_axi_bvalid &&
         m_axi_bid[AxiIdWidth-1:WriteSlotWidth] == WriteClientWidth'(unsigned'(client));
-    assign w_take[client] = w_load &&
-        order_head.client == WriteClientIndexWidth'(unsigned'(client));
+    assign w_take[client] = w_load && w_order.client == WriteClientIndexWidth'(unsigned'(client));
 
     // Only task sends every beat of a request on consecutive cycles
     cw_dma_write_client #(
@@ -388,17 +389,22 @@ module cw_dma
   ) u_order (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(aw_load),
+      .push_valid(aw_load && !(w_bypass && w_load && w_end)),
       .push_ready(order_ready),
       .push_data (order_push),
       .pop_valid (order_valid),
-      .pop_ready (w_load && w_end),
+      .pop_ready (order_valid && w_load && w_end),
       .pop_data  (order_head),
       .count     (order_count)
   );
 
-  assign w_end  = w_beat_q == order_head.len;
-  assign w_load = order_valid && w_held[order_head.client] && (!w_valid_q || m_axi_wready);
+  // Start the beats of a burst in the cycle its AW is loaded when no earlier burst waits for W.
+  // A one-beat burst that starts so is never queued.
+  assign w_bypass = !order_valid && aw_load;
+  assign w_order = order_valid ? order_head : order_push;
+  assign w_end = w_beat_q == w_order.len;
+  assign w_load = (order_valid || aw_load) && w_held[w_order.client] &&
+      (!w_valid_q || m_axi_wready);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -416,8 +422,8 @@ module cw_dma
 
   always_ff @(posedge clk) begin
     if (w_load) begin
-      m_axi_wdata <= w_beat[order_head.client].data;
-      m_axi_wstrb <= w_beat[order_head.client].strb;
+      m_axi_wdata <= w_beat[w_order.client].data;
+      m_axi_wstrb <= w_beat[w_order.client].strb;
       m_axi_wlast <= w_end;
     end
   end

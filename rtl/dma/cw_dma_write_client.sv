@@ -52,6 +52,8 @@ module cw_dma_write_client
   logic                             fenced;
   logic                             fence_open;
   logic                             fence_failed_q;
+  logic                             fence_failed;
+  logic        [    WriteSlots-1:0] b_mask;
   logic                             cancel;
   logic                             claim;
   logic                             discard;
@@ -126,9 +128,12 @@ module cw_dma_write_client
 
   // Hold a doorbell write until every earlier burst of the client has its B response, so the
   // entries it announces are in DRAM. After a failed write no doorbell is sent again before reset,
-  // because the backend would run the stale entry.
+  // because the backend would run the stale entry. The response of this cycle counts already, so
+  // the doorbell's AW can follow its entry's B by one cycle.
   assign fenced = split_burst.region == REGION_BACKEND_DB;
-  assign fence_open = (slot_busy_q & ~slot_responded_q) == '0;
+  assign b_mask = b_valid ? WriteSlots'(1) << b_slot : '0;
+  assign fence_open = (slot_busy_q & ~slot_responded_q & ~b_mask) == '0;
+  assign fence_failed = fence_failed_q || (b_valid && b_resp != AXI_RESP_OKAY);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -140,13 +145,13 @@ module cw_dma_write_client
 
   // Offer the next burst once its data is held and its slot is free
   assign aw_valid = split_valid && burst_ready && !slot_busy_q[allocate_q] &&
-      discard_left_q == '0 && (!fenced || (fence_open && !fence_failed_q));
+      discard_left_q == '0 && (!fenced || (fence_open && !fence_failed));
   assign aw_burst = split_burst;
   assign aw_slot = allocate_q;
 
   // Drop a doorbell after a failure: its slot completes with an error and its beats are discarded
   assign cancel = split_valid && fenced && burst_held && !slot_busy_q[allocate_q] && fence_open &&
-      fence_failed_q && discard_left_q == '0;
+      fence_failed && discard_left_q == '0;
   assign discard = discard_left_q != '0 && w_valid;
 
   always_ff @(posedge clk) begin
