@@ -24,6 +24,13 @@ failures, so they do not fail CI.
      - As ``erl/reassign_full`` with 32 sessions of quota 8, whose ITTs are the session number times 65,536.
        The warm-up READ of one session is answered with TASK SET FULL, because the ITT hash folds those ITT
        bits onto the bit-reversed session number and the sessions meet in a few sets.
+   * - ``erl/fw_header_error_full``, ``erl/fw_header_error_full_32``
+     - While the event queue is full of ``EVT_DROPPED`` and erl holds further drops, a firmware NOP-In whose
+       header read is answered with SLVERR leaves the connection with the error beats (0xee) as its BHS,
+       apart from the fields that the fill bits write.
+   * - ``erl/fw_data_error_full``
+     - As ``erl/fw_header_error_full`` with the error on a line of the NOP-In's data. The segment leaves as
+       an aborted frame (``tuser``) that carries 256 bytes of 0xee.
    * - ``erl/random_erl1``
      - Level 1 with PDUs spoiled both ways. The initiator loses the status-bearing Data-In of StatSN n and
        discards the next one (StatSN n + 1) for a data digest error, then sends a Data SNACK for the second

@@ -1176,6 +1176,39 @@ named otherwise.
    * - ``flood_digest``
      - header and data digests, a Data-Out with a bad data digest inside a flood of pings
      - a Reject 0x02 and a recovery R2T for the Data-Out, every ping answered, the WRITE GOOD
+   * - ``fw_header_error_full``, ``fw_header_error_full_32``, ``fw_header_error_empty``
+     - level 1, 12 sessions of two connections (32 for ``_32``). For ``_full`` firmware stops popping
+       events and drops connections of other sessions with ``RegErlCmd`` kind 1 until 16 ``EVT_DROPPED``
+       fill the event queue and goes on dropping until a drop is refused or no other connection is left,
+       so erl holds drops it cannot report. Firmware then queues a NOP-In with 12 data bytes and
+       the fill bits on a connection that is up, and the DRAM answers the first read burst of its BHS
+       with SLVERR and 0xee in every byte. 20,000 cycles later the initiator pings on that connection
+     - no frame, whole or aborted, carries eight or more 0xee bytes in a row, the connection sends no
+       payload after the PDU was queued and no frame from 64 cycles after the error response on, the
+       ping is not answered, the AXI error counter moves by one, ``RegAxiErrorInfo`` names a read in
+       ``REGION_CONTROL`` or ``REGION_TASK_BUFFER`` on the connection and its address lies in the PDU.
+       With the queue empty firmware also sees ``EVT_AXI_ERROR`` and then ``EVT_DROPPED``. Finally
+       firmware serves its queue again and the other connection of the session serves a READ
+   * - ``fw_data_error_full``, ``fw_data_error_empty``
+     - as ``fw_header_error_full`` and ``_empty`` with a NOP-In of 1024 data bytes, whose 16 bytes from
+       data offset 512 are answered with SLVERR
+     - as ``fw_header_error_full`` and ``_empty``, except that the first bytes of the PDU may leave before
+       the error response
+   * - ``replay_error_full``, ``replay_error_empty``
+     - as ``fw_header_error_full`` and ``_empty``, but with no drop past the 16 that fill the queue,
+       because erl would hold the Status SNACK behind them. The initiator loses the SCSI Response of a 4 KiB
+       WRITE on the connection, and the status ring of the connection is armed. A ping shows the StatSN
+       gap, and the first status ring read, that of the Status SNACK replay, gets SLVERR
+     - as ``fw_header_error_full`` and ``_empty``, without the payload check after the ping, and with the
+       error in ``REGION_STATUS_RING`` at an address in the connection's status ring
+   * - ``itt_share_same_1`` to ``itt_share_same_6``, ``itt_share_session``, ``itt_share_zero``
+     - as ``quota_overbook`` (10 sessions of quota 64 and one connection) with a backend latency of 2,000
+       to 6,000 cycles. Every session numbers its ITTs from 0x00010000 (``_same_``), from its session
+       number times 65,536 (``_session``) or from 0 (``_zero``). The six ``_same_`` runs vary the seed,
+       the digests, the level and ImmediateData
+     - no command sent at or below the MaxCmdSN the initiator held is answered with TASK SET FULL
+       (0x28), every command GOOD and checked by the scoreboard, and never 300,000 cycles without a
+       command finishing
 
 Each ``flood_*`` run of ``erl`` also checks that the ACK checker reports nothing, that the initiator needs
 no retransmission and that a READ completes on every connection at the end. ``erl_reduced`` runs

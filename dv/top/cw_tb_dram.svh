@@ -57,6 +57,10 @@ class cw_tb_dram;
   int unsigned max_outstanding = 32;
   bit fail_uninitialized_reads = 0;
 
+  // put error_byte in every byte of a read beat answered with an error
+  bit fill_error_beats = 0;
+  bit [7:0] error_byte = 8'hee;
+
   int unsigned outstanding;
   int unsigned peak_outstanding;
   int unsigned read_bursts;
@@ -414,7 +418,8 @@ class cw_tb_dram;
         vif.rid    <= r_active.id;
         if (r_active.presented != int'(r_active.beat)) begin
           r_active.presented = r_active.beat;
-          r_active.beat_data = peek_line(r_active.address + 40'(16 * r_active.beat));
+          r_active.beat_data = fill_error_beats && r_active.resp != AXI_OKAY ? {16{error_byte}} :
+              peek_line(r_active.address + 40'(16 * r_active.beat));
         end
         vif.rdata <= r_active.beat_data;
         vif.rresp <= r_active.resp;

@@ -25,6 +25,8 @@ module tb_erl;
   `include "erl_share.svh"
   `include "erl_small.svh"
   `include "erl_flood.svh"
+  `include "erl_fw_error.svh"
+  `include "erl_itt.svh"
 
   // Pick the scenario from the run line
   initial begin : main
@@ -89,6 +91,8 @@ module tb_erl;
       "flood_snack": scenario_flood_snack();
       "flood_session_abort": scenario_flood_session_abort();
       "flood_digest": scenario_flood_digest();
+      "fw_read_error": scenario_fw_read_error();
+      "itt_share": scenario_itt_share();
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase
 
