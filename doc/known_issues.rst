@@ -20,6 +20,10 @@ failures, so they do not fail CI.
      - A Command PDU followed by 1056 bytes in its segment is acted on only once the TCP checksum of the
        whole segment has passed, about 130 beats after its last byte, so it misses the 80-cycle command
        latency target (median 201, worst 206 cycles).
+   * - ``erl/fw_data_error_full``
+     - While the event queue is full of ``EVT_DROPPED`` and erl holds further drops, a firmware NOP-In whose
+       data read on one line is answered with SLVERR leaves as an aborted frame (``tuser``) that carries 256
+       bytes of 0xee.
    * - ``erl/random_erl1``
      - Level 1 with PDUs spoiled both ways. The initiator loses the status-bearing Data-In of StatSN n and
        discards the next one (StatSN n + 1) for a data digest error, then sends a Data SNACK for the second
