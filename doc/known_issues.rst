@@ -19,7 +19,12 @@ failures, so they do not fail CI.
    * - ``top/perf_mid_segment``
      - A Command PDU followed by 1056 bytes in its segment is acted on only once the TCP checksum of the
        whole segment has passed, about 130 beats after its last byte, so it misses the 80-cycle command
-       latency target (median 201, worst 206 cycles).
+       latency target (median 201, worst 204 cycles).
+   * - ``top/perf_command_pair``, ``top/perf_command_pair_plain``, ``top/perf_command_pair_v6_vlan``
+     - Two 4 KiB READs whose Command PDUs share one segment, 32 samples on four connections. The second
+       Command PDU, which ends the segment, takes 94, 93 and 95 cycles from its last byte to the AW of its
+       backend doorbell, and the first takes 81 over IPv6 on a VLAN, so they miss the 80-cycle command
+       latency target (section Targets).
    * - ``erl/fw_data_error_full``
      - While the event queue is full of ``EVT_DROPPED`` and erl holds further drops, a firmware NOP-In whose
        data read on one line is answered with SLVERR leaves as an aborted frame (``tuser``) that carries 256
@@ -89,12 +94,18 @@ Targets
    * - command to backend
      - at most 80 cycles
      - missed for a Command PDU in mid-segment: followed by 1056 bytes of a ping in its segment it takes a
-       median of 201 and at worst 206 cycles over eight samples (``make test``, run ``top/perf_mid_segment``),
+       median of 201 and at worst 204 cycles over eight samples (``make test``, run ``top/perf_mid_segment``),
        because its segment's TCP checksum is checked at the segment's end before any byte is delivered.
-       Met for a Command PDU that ends its segment, 74 cycles over 64 READs on four connections (``make test``,
-       run ``top/perf``). Missed by 2 cycles for one with a second Command PDU behind it in its segment, 82
-       cycles over 64 samples in the same run, which reports the figure without failing on it. The engine's
-       read stage, which registers the record read address for the clock, adds a cycle to every engine step
+       Met for a Command PDU that ends its segment with no other Command PDU in it, 72 cycles over 64 READs
+       on four connections (``make test``, run ``top/perf``), and for the first of two Command PDUs in one
+       segment over IPv4, 80 cycles with both digests (runs ``top/perf`` and ``top/perf_command_pair``) and
+       78 without (``top/perf_command_pair_plain``). Missed by 1 cycle for that first Command PDU over IPv6 on
+       a VLAN, 81 cycles (``top/perf_command_pair_v6_vlan``). Missed for the second of two Command PDUs in one
+       segment, which ends the segment: 94 cycles with both digests, 93 without and 95 over IPv6 on a VLAN,
+       every sample the same (runs ``top/perf_command_pair``, ``_plain`` and ``_v6_vlan``, 32 samples each).
+       pdurx dispatches one header at a time, so the second header request reaches task 19 cycles after the
+       first, and the second entry's AW waits until the first doorbell has been issued. The engine's read
+       stage, which registers the record read address for the clock, adds a cycle to every engine step
        that a command takes on its way to the backend. A probe run of the
        scenario (``+probe``) on the version before the descriptor of rxparse left its queues directly put
        the cycles of a command that ends its segment at: 6 in rxparse (4 to the checksum
@@ -547,7 +558,7 @@ Backend submission
 
 - Every submission entry has its own doorbell write, which dma holds until the entry's B response. An entry
   behind it waits in dma's request order until that doorbell has been issued, so submissions of the block
-  follow each other about 24 cycles apart at the DRAM model's latency.
+  follow each other about 21 cycles apart at the DRAM model's latency (run ``top/perf_command_pair``).
 - After any failed write of task's dma client, dma drops every later doorbell until reset, not only the
   doorbell of the failed entry.
 - task's submission beats go to AXI without being held first, so the W channel waits for a beat of task
