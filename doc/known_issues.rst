@@ -81,16 +81,6 @@ failures, so they do not fail CI.
      - A flood with both digests and one Data-Out whose data digest the run spoils on purpose. Every check
        of the run passes, but the capture check's PDU walk counts the spoiled Data-Out as a problem, so the
        run fails on its own checker.
-   * - ``multi/login_queue_full_3``
-     - Firmware serves 63 logins while one session runs READs and WRITEs. While the exception queue is full,
-       task takes no header, because its firmware request queue has no room, so pdurx and the frame store
-       reads of tcprx wait on every connection. The 32 KiB frame store then fills behind a segment of the
-       loaded session, and the first Login Requests of four connections that arrive meanwhile are cut to
-       their headers and counted as ``DROP_STORE_FULL``. Their initiators resend only on their
-       retransmission timeouts, which the run sets to at least 1,000,000 cycles, so the run stops after
-       100,000 cycles without ACK progress. A probe of this run (signals sampled in the testbench, not a
-       make target) saw 16 records in the exception queue and 35 frames in the full store, the oldest of
-       them waiting for about 4,000 cycles, and task's engine stopped for its firmware request queue alone.
 
 Targets
 -------
@@ -227,6 +217,15 @@ Weaknesses
 Receive and transmit
 ~~~~~~~~~~~~~~~~~~~~
 
+- While the exception queue is full, task takes no header of any connection, because its firmware request
+  queue has no room, so pdurx and the frame store reads of tcprx wait on every connection and the frame
+  store can fill and drop frames as ``DROP_STORE_FULL``. A frame cut to its headers is resent only on the
+  initiator's retransmission timer. On the design before its last dma, task hash and configuration copy
+  changes, ``multi/login_queue_full_3`` failed this way: a probe (signals sampled in the testbench, not a
+  make target) saw 16 records in the exception queue, 35 frames in the full 32 KiB store behind a segment
+  of the loaded session that had waited about 4,000 cycles, and the first Login Requests of four
+  connections cut to their headers. On this version the run passes, so it shows the stall only at other
+  timings. Holding back only the connections whose firmware requests wait is not built.
 - Segments and commands use only three of the four places in flight of tcprx, because the last one is
   kept for a drain report. Over 8 connections this costs 0.7 cycles a segment in ``tcprx/rate`` (4.63
   cycles). The interval over several connections grows with the context read latency, which was not
