@@ -390,11 +390,15 @@ module cw_erl
   logic [$clog2(SourceCount)-1:0] source_index;
   logic                           source_valid;
   logic                           advance;
+  logic                           act;
+  logic                           axi_bypass;
+  logic [$clog2(SourceCount)-1:0] action_index;
 
   // A stop that sent tcptx a drop completes only once tcptx has answered it, which it does as
-  // the RST is queued, so firmware cannot close the connection before its RST
+  // the RST is queued, so firmware cannot close the connection before its RST. A stop also
+  // waits for the events that tcprx and tcptx queued before it, so its down event comes last.
   assign source_request[SOURCE_STOPPED] = stopped_valid &&
-      !(stopping_q[stopped_head] && echo_q[stopped_head]);
+      !(stopping_q[stopped_head] && echo_q[stopped_head]) && !rx_event_valid && !tx_event_valid;
   assign source_request[SOURCE_RX_ERROR] = error_valid && (!snack_head || snack_ready_q);
   assign source_request[SOURCE_TCPRX_EVENT] = rx_event_valid;
   assign source_request[SOURCE_TCPTX_EVENT] = tx_event_valid;
@@ -429,7 +433,7 @@ module cw_erl
   logic                        event_ready;
 
   cw_erl_decide u_decide (
-      .source_index      (source_index),
+      .source_index      (action_index),
       .stopped_head      (stopped_head),
       .error_head        (error_head),
       .rx_event_head     (rx_event_head),
@@ -449,9 +453,16 @@ module cw_erl
       .action            (action)
   );
 
+  // Take an AXI error past the arbiter while the event queue is full, because its stop queues no
+  // event and must not wait for firmware to pop. The arbiter keeps its grant, so the inputs that
+  // wait for the queue keep their order.
+  assign axi_bypass = axi_valid && !event_ready;
+  assign action_index = axi_bypass ? ($clog2(SourceCount))'(SOURCE_AXI_ERROR) : source_index;
+
   assign outputs_ready = tx_work_ready && reject_header_ready && recover_ready &&
-      tcptx_cmd_ready && pdurx_cmd_ready && tcprx_cmd_ready && event_ready;
-  assign advance = cfg.init_done && source_valid && outputs_ready && !action.hold;
+      tcptx_cmd_ready && pdurx_cmd_ready && tcprx_cmd_ready && (event_ready || axi_bypass);
+  assign act = cfg.init_done && (source_valid || axi_bypass) && outputs_ready && !action.hold;
+  assign advance = act && !axi_bypass;
 
   assign stopped_pop = advance && source_grant[SOURCE_STOPPED];
   assign error_pop = advance && source_grant[SOURCE_RX_ERROR] && !action.keep;
@@ -460,14 +471,14 @@ module cw_erl
   assign tx_event_pop = advance && source_grant[SOURCE_TCPTX_EVENT];
   assign command_pop = advance && source_grant[SOURCE_FW_CMD];
   assign session_pop = advance && source_grant[SOURCE_SESSION];
-  assign axi_pop = advance && source_grant[SOURCE_AXI_ERROR];
-  assign session_start = advance && action.session_read;
+  assign axi_pop = (advance && source_grant[SOURCE_AXI_ERROR]) || (act && axi_bypass);
+  assign session_start = act && action.session_read;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       down_q <= '1;
       stopping_q <= '0;
-    end else if (advance) begin
+    end else if (act) begin
       if (action.set_down) begin
         down_q[action.conn] <= 1'b1;
       end
@@ -487,7 +498,7 @@ module cw_erl
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       echo_q <= '0;
-    end else if (advance) begin
+    end else if (act) begin
       if (action.set_echo) begin
         echo_q[action.conn] <= 1'b1;
       end
@@ -498,7 +509,7 @@ module cw_erl
   end
 
   always_ff @(posedge clk) begin
-    if (advance && action.set_stopping) begin
+    if (act && action.set_stopping) begin
       cause_q[action.conn] <= action.cause;
     end
   end
@@ -515,7 +526,7 @@ module cw_erl
   ) u_tx_work (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(advance && action.tx_work_valid),
+      .push_valid(act && action.tx_work_valid),
       .push_ready(tx_work_ready),
       .push_data (action.tx_work),
       .pop_valid (tx_work.valid),
@@ -527,7 +538,7 @@ module cw_erl
   // Send the rejected header beside its Reject, because pdutx copies it into the status ring
   reject_header_t reject_header_data;
 
-  assign reject_push = advance && action.tx_work_valid && action.tx_work.kind == TXW_REJECT;
+  assign reject_push = act && action.tx_work_valid && action.tx_work.kind == TXW_REJECT;
   assign reject_header_data.conn = action.tx_work.conn;
   assign reject_header_data.bhs = error_head.bhs;
 
@@ -552,7 +563,7 @@ module cw_erl
   ) u_recover (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(advance && action.recover_valid),
+      .push_valid(act && action.recover_valid),
       .push_ready(recover_ready),
       .push_data (action.recover),
       .pop_valid (recover.valid),
@@ -567,7 +578,7 @@ module cw_erl
   ) u_tcptx_cmd (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(advance && action.tcptx_cmd_valid),
+      .push_valid(act && action.tcptx_cmd_valid),
       .push_ready(tcptx_cmd_ready),
       .push_data (action.tcptx_cmd),
       .pop_valid (tcptx_cmd.valid),
@@ -582,7 +593,7 @@ module cw_erl
   ) u_pdurx_cmd (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(advance && action.pdurx_cmd_valid),
+      .push_valid(act && action.pdurx_cmd_valid),
       .push_ready(pdurx_cmd_ready),
       .push_data (action.pdurx_cmd),
       .pop_valid (pdurx_cmd.valid),
@@ -597,7 +608,7 @@ module cw_erl
   ) u_tcprx_cmd (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(advance && action.tcprx_cmd_valid),
+      .push_valid(act && action.tcprx_cmd_valid),
       .push_ready(tcprx_cmd_ready),
       .push_data (action.tcprx_cmd),
       .pop_valid (tcprx_cmd.valid),
@@ -612,7 +623,7 @@ module cw_erl
   ) u_event (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(advance && action.event_valid),
+      .push_valid(act && action.event_valid),
       .push_ready(event_ready),
       .push_data (action.event_out),
       .pop_valid (event_out.valid),

@@ -28,8 +28,7 @@ module cw_pdutx_fwread
     output dma_req_t                       rd_req,
     input  logic                           rd_rsp_valid,
     output logic                           rd_rsp_ready,
-    // A header read with an AXI error is still used, because dma reports the error to firmware,
-    // which stops the connection
+    // Reads return in request order, so the tag is not read
     // verilator lint_off UNUSEDSIGNAL
     (* maybe_unused *)
     input  dma_read_data_t                 rd_rsp,
@@ -94,6 +93,9 @@ module cw_pdutx_fwread
   pdu_len_t                        replay_data_len_q;
   logic                            replay_match_q;
   logic                            done_drop;
+  logic                            failed_q;
+  logic                            read_failed;
+  logic                            done_failed_q;
   logic                            take_reject;
   logic                            done_reject_q;
   tx_work_t                        done_work_q;
@@ -209,15 +211,21 @@ module cw_pdutx_fwread
     end
   end
   assign entry_match = entry.status_bearing && entry_stat_sn == pending_head.stat_sn;
-  assign done_drop   = done_valid_q && done_q.replay && !replay_match_q;
+
+  // Drop a read that got an AXI error response on any beat. dma reports the error, and erl stops
+  // the connection.
+  assign read_failed = failed_q || rd_rsp.error;
+  assign done_drop = done_valid_q && (done_failed_q || (done_q.replay && !replay_match_q));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       beat_q <= '0;
+      failed_q <= 1'b0;
       done_valid_q <= 1'b0;
     end else begin
       if (rd_rsp_valid && rd_rsp_ready) begin
         beat_q <= rd_rsp.last ? '0 : beat_q + 1'b1;
+        failed_q <= !rd_rsp.last && read_failed;
       end
       if (last_beat || take_reject) begin
         done_valid_q <= 1'b1;
@@ -234,6 +242,7 @@ module cw_pdutx_fwread
     if (last_beat) begin
       done_q <= pending_head;
       done_reject_q <= 1'b0;
+      done_failed_q <= read_failed;
       buffer_q[pending_head.buffer] <= BhsWidth'(gathered >> (pending_head.pdu.addr[3:0] * 8));
       replay_data_addr_q <= entry.data_addr;
       replay_data_len_q <= entry.data_len;
@@ -242,6 +251,7 @@ module cw_pdutx_fwread
     if (take_reject) begin
       done_q <= '{pdu: '0, replay: 1'b0, stat_sn: '0, buffer: free_buffer};
       done_reject_q <= 1'b1;
+      done_failed_q <= 1'b0;
       done_work_q <= reject_work;
       buffer_q[free_buffer] <= reject_bhs;
     end

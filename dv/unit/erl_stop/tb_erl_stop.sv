@@ -168,14 +168,15 @@ module tb_erl_stop;
   assign tcptx_cmd.ready = 1'b1;
   assign pdurx_cmd.ready = 1'b1;
   assign tcprx_cmd.ready = 1'b1;
-  assign event_out.ready = 1'b1;
+  logic events_taken = 1'b1;
+  assign event_out.ready = events_taken;
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (tcptx_cmd.valid) seen_tcptx.push_back(tcptx_cmd.data);
       if (pdurx_cmd.valid) seen_pdurx.push_back(pdurx_cmd.data);
       if (tcprx_cmd.valid) seen_tcprx.push_back(tcprx_cmd.data);
-      if (event_out.valid) seen_events.push_back(event_out.data);
+      if (event_out.valid && event_out.ready) seen_events.push_back(event_out.data);
       if (recover.valid) seen_recover.push_back(recover.data);
       if (tx_work.valid) $fatal(1, "tb_erl_stop: transmit work %0d for connection %0d",
                                 tx_work.data.kind, tx_work.data.conn);
@@ -252,6 +253,56 @@ module tb_erl_stop;
     seen_recover.delete();
   endtask
 
+  // Stop a connection on an AXI error while firmware leaves the event queue full
+  task automatic run_full_events();
+    int unsigned fin_conns[5] = '{4, 5, 6, 4, 1};
+
+    for (int unsigned conn = 1; conn <= 6; conn++) pulse_fw(RECOVER_CONN_OPEN, conn);
+    repeat (20) @(posedge clk);
+    clear_seen();
+
+    // Fill the event queue and leave a FIN of connection 1 waiting at the input
+    $display("[%0d] firmware stops taking events, five FIN events arrive", cycle);
+    @(negedge clk);
+    events_taken = 1'b0;
+    foreach (fin_conns[index]) pulse_tcptx_event(EVT_PEER_FIN, fin_conns[index]);
+    repeat (20) @(posedge clk);
+    if (!event_out.valid) $fatal(1, "tb_erl_stop: no event offered to firmware");
+
+    // Check the stop goes out with the queue still full
+    $display("[%0d] AXI error on connection 1", cycle);
+    pulse_axi(1);
+    repeat (20) @(posedge clk);
+    expect_cmd("tcptx_cmd", seen_tcptx, CONN_STOP, 1);
+    expect_cmd("pdurx_cmd", seen_pdurx, CONN_STOP, 1);
+    expect_cmd("tcprx_cmd", seen_tcprx, CONN_STOP, 1);
+
+    // Check the events keep their order once firmware pops again, the down event last
+    pulse_stopped(1);
+    repeat (20) @(posedge clk);
+    if (seen_events.size() != 0 || seen_recover.size() != 0) begin
+      $fatal(1, "tb_erl_stop: %0d events and %0d recovery messages while the queue was full",
+             seen_events.size(), seen_recover.size());
+    end
+    $display("[%0d] firmware takes events again", cycle);
+    @(negedge clk);
+    events_taken = 1'b1;
+    repeat (40) @(posedge clk);
+    if (seen_events.size() != 6) begin
+      $fatal(1, "tb_erl_stop: %0d events after the queue drained, expected 6", seen_events.size());
+    end
+    foreach (fin_conns[index]) begin
+      if (seen_events[index].kind != EVT_PEER_FIN ||
+          seen_events[index].conn != conn_t'(fin_conns[index])) begin
+        $fatal(1, "tb_erl_stop: event %0d is kind %0d on connection %0d, expected FIN on %0d",
+               index, seen_events[index].kind, seen_events[index].conn, fin_conns[index]);
+      end
+    end
+    seen_events = seen_events[5:$];
+    expect_event(EVT_DROPPED, 1);
+    clear_seen();
+  endtask
+
   initial begin
     fw_cmd.valid = 1'b0;
     fw_cmd.data = '0;
@@ -267,6 +318,15 @@ module tb_erl_stop;
     rst_n <= 1'b1;
     cfg_bus.init_done <= 1'b1;
     repeat (5) @(posedge clk);
+
+    if ($test$plusargs("full_events")) begin
+      run_full_events();
+      repeat (20) @(posedge clk);
+      if (busy) $fatal(1, "tb_erl_stop: unit still busy at the end");
+      $display("tb_erl_stop: AXI error stop with a full event queue checked");
+      $display("TEST PASSED");
+      $finish;
+    end
 
     // open connections 1 to 3
     for (int unsigned conn = 1; conn <= 3; conn++) pulse_fw(RECOVER_CONN_OPEN, conn);
