@@ -296,23 +296,40 @@ has not yet reached its counter, because the top level stops the unit's clock as
 Connection commands
 ^^^^^^^^^^^^^^^^^^^
 
-``CONN_OPEN`` (from fw) waits until no chunk of the connection is queued or being parsed, reads
-the connection configuration, stores its ``target_max_recv_dsl`` and writes a fresh context (phase
-BHS, CRC seed). While it runs,
-``rx_chunk`` is not accepted. ``CONN_STOP`` and ``CONN_DROP`` (from fw or erl) stop the
-connection at once. A stop marker then travels down the pipeline behind every byte already
+Commands from fw and erl are taken without waiting for task, the place stage or the input, so
+the pdurx bit of ``RegConnCmdStatus`` clears within a few cycles of the write. Two cases wait: an
+open or update while the previous open or update of either source is still held, and a stop of the
+connection whose open or update is held.
+
+``CONN_STOP`` and ``CONN_DROP`` (from fw or erl) set the connection's bit in a pending vector of 64
+bits and are done at once. The parse stage takes pending stops one at a time, lowest connection
+first, as soon as it advances and the connection has no header at task. Taking the stop marks the
+connection stopped, and a stop marker then travels down the pipeline behind every byte already
 taken, closes the open write, and the connection is reported on ``stopped`` after every write
-before it has completed. Chunks of a stopped connection are consumed and dropped. After reset
-every connection is stopped until it is opened. ``CONN_FIN`` and ``CONN_CLOSE`` are accepted
-and ignored.
+before it has completed. Chunks of a stopped connection are consumed and dropped. Two stops of one
+connection that are both pending give one report. Reports of different connections can leave in
+another order than their commands. After reset every connection is stopped until it is opened.
+``CONN_FIN`` and ``CONN_CLOSE`` are taken and ignored.
+
+``CONN_OPEN`` is held in a one-entry register. It starts once every earlier stop of its
+connection has been taken by the parse stage, waits until no chunk of the connection is queued or
+being parsed, reads the connection configuration, stores its ``target_max_recv_dsl`` and writes a
+fresh context (phase BHS, CRC seed). ``rx_chunk`` is not accepted while the register holds a
+command, so the open applies between the chunks before and after it.
 
 ``CONN_UPDATE`` changes the digests and the session of an open connection between two PDUs.
-It waits like ``CONN_OPEN`` (and also for a chunk end still in the check stage), reads the
+It is held and waits like ``CONN_OPEN`` (and also for a chunk end still in the check stage), reads the
 connection configuration, then reads the stored context once every queued write-back has been
 issued. It stores ``target_max_recv_dsl`` and writes the context back with ``header_digest``,
 ``data_digest`` and ``session`` from the configuration and every stream field unchanged. The next chunk of the connection reads the
 context again, so the new digests apply from the next byte. A stopped connection stays
 stopped.
+
+An open or update of a connection that still has a chunk in the unit, a header at task or a
+pending stop waits for the pipeline, and so does the next open or update. Firmware opens a
+connection only after its down event, which follows its ``stopped`` report, and updates it only
+when the initiator waits for the final Login Response, so neither case arises in the documented
+procedures.
 
 DMA writes
 ^^^^^^^^^^
@@ -331,7 +348,8 @@ Ordering and hazards
 
 * Chunks are processed in arrival order. Frame store chunks go before drains because tcprx
   sends them first. pdurx has no priority of its own.
-* A stop is ordered behind all bytes the unit had taken for that connection.
+* A stop is ordered behind all bytes the parse stage had taken for that connection when it took
+  the stop.
 * The unit holds one header at a time, so ``hdr_req`` and ``hdr_rsp`` alternate.
 * Bytes, PDU ends and errors of one connection stay in stream order, because a connection with a
   header at task takes no further chunk and no stop until its answer has been applied.
@@ -391,6 +409,14 @@ other connections and fails unless every one of them is taken while the answer i
 input cycle lost, and unless connection 0 has sent exactly one ``hdr_req`` and no ``pdu_end`` by
 then. A second command of connection 0, queued behind the others, must not be requested until
 the first answer is given. The usual model checks then cover every byte and PDU end.
+
+Two runs stop the pipeline for good while commands arrive. ``header_held`` never answers a
+header parked on connection 0, and ``ends_held`` never takes a ``pdu_end`` once 40 PDUs of
+connection 0 have filled the place stage. In each, erl stops a connection that waits for the
+pipeline, and firmware then writes ``CONN_UPDATE``, ``CONN_STOP``, ``CONN_FIN``, two ``CONN_OPEN``
+and a second ``CONN_UPDATE``. The run fails unless each command is taken within 1,000 cycles and the
+update has reached the stored context. The pipeline is then let go and the usual checks cover the
+rest.
 
 A last phase opens one connection with digests off and sends a Login Request that task places
 in the login slot. ``CONN_UPDATE`` then turns both digests on and changes the session, and the

@@ -51,11 +51,12 @@ module cw_pdurx
   logic        error_room;
 
   // Commands from firmware and erl
-  logic        command_valid_q;
-  conn_cmd_t   command_q;
-  logic        command_turn_q;
-  logic        command_done;
-  logic        stop_taken;
+  logic                 stop_taken;
+  logic [ConnCount-1:0] stop_pending_q;
+  logic                 stop_valid_q;
+  conn_t                stop_conn_q;
+  logic                 open_valid_q;
+  conn_cmd_t            open_command_q;
   open_state_e open_state_q;
   logic        open_done;
   conn_t       open_conn;
@@ -70,45 +71,104 @@ module cw_pdurx
 
   assign accepting = rst_n && running_q && cfg.init_done;
 
-  assign conn_cmd.ready = accepting && !command_valid_q && !command_turn_q;
-  assign erl_cmd.ready = accepting && !command_valid_q && command_turn_q;
+  // Take every command at once, apart from an open behind another open and a stop of the
+  // connection that an open is waiting for. Stops then wait for the parse stage as one pending
+  // bit per connection, so no command of firmware waits for task or the place stage.
+  logic firmware_stop;
+  logic firmware_open;
+  logic erl_stop;
+  logic erl_open;
+  logic firmware_take;
+  logic erl_take;
+
+  assign firmware_stop = conn_cmd.data.op == CONN_STOP || conn_cmd.data.op == CONN_DROP;
+  assign firmware_open = conn_cmd.data.op == CONN_OPEN || conn_cmd.data.op == CONN_UPDATE;
+  assign erl_stop = erl_cmd.data.op == CONN_STOP || erl_cmd.data.op == CONN_DROP;
+  assign erl_open = erl_cmd.data.op == CONN_OPEN || erl_cmd.data.op == CONN_UPDATE;
+
+  assign conn_cmd.ready = accepting && !(open_valid_q && (firmware_open ||
+      (firmware_stop && open_command_q.conn == conn_cmd.data.conn)));
+  assign erl_cmd.ready = accepting && !(open_valid_q && (erl_open ||
+      open_command_q.conn == erl_cmd.data.conn)) && !(erl_open && conn_cmd.valid && firmware_open);
+  assign firmware_take = conn_cmd.valid && conn_cmd.ready;
+  assign erl_take = erl_cmd.valid && erl_cmd.ready;
+
+  // Queue stops, and hand the lowest pending one to the parse stage
+  logic                 stop_pick_valid;
+  conn_t                stop_pick;
+  logic [ConnCount-1:0] stop_pending_next;
+
+  always_comb begin
+    stop_pick_valid = 1'b0;
+    stop_pick = '0;
+    for (int conn = ConnCount - 1; conn >= 0; conn--) begin
+      if (stop_pending_q[conn]) begin
+        stop_pick_valid = 1'b1;
+        stop_pick = conn_t'(conn);
+      end
+    end
+  end
+
+  always_comb begin
+    stop_pending_next = stop_pending_q;
+    if (!stop_valid_q && stop_pick_valid) begin
+      stop_pending_next[stop_pick] = 1'b0;
+    end
+    if (firmware_take && firmware_stop) begin
+      stop_pending_next[conn_cmd.data.conn] = 1'b1;
+    end
+    if (erl_take && erl_stop) begin
+      stop_pending_next[erl_cmd.data.conn] = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      command_valid_q <= 1'b0;
-      command_turn_q  <= 1'b0;
+      stop_pending_q <= '0;
+      stop_valid_q   <= 1'b0;
     end else begin
-      if (!command_valid_q) begin
-        command_turn_q <= !command_turn_q;
-      end
-      if ((conn_cmd.valid && conn_cmd.ready) || (erl_cmd.valid && erl_cmd.ready)) begin
-        command_valid_q <= 1'b1;
-      end else if (command_done) begin
-        command_valid_q <= 1'b0;
+      stop_pending_q <= stop_pending_next;
+      if (!stop_valid_q) begin
+        stop_valid_q <= stop_pick_valid;
+      end else if (stop_taken) begin
+        stop_valid_q <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (conn_cmd.valid && conn_cmd.ready) begin
-      command_q <= conn_cmd.data;
-    end else if (erl_cmd.valid && erl_cmd.ready) begin
-      command_q <= erl_cmd.data;
+    if (!stop_valid_q) begin
+      stop_conn_q <= stop_pick;
     end
   end
 
-  logic command_stop;
-  logic command_open;
-  logic command_update;
+  // Hold an open or update until it is done. FIN and CLOSE change nothing here.
+  logic open_start;
   logic reopen_done;
 
-  assign command_stop = command_valid_q && (command_q.op == CONN_STOP || command_q.op == CONN_DROP);
-  assign command_open = command_valid_q && command_q.op == CONN_OPEN;
-  assign command_update = command_valid_q && command_q.op == CONN_UPDATE;
-  assign command_done = stop_taken || open_done || (command_valid_q && !command_stop &&
-      !command_open && !command_update);
-  assign reopen_done = open_done && command_q.op == CONN_OPEN;
-  assign open_conn = command_q.conn;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_valid_q <= 1'b0;
+    end else if ((firmware_take && firmware_open) || (erl_take && erl_open)) begin
+      open_valid_q <= 1'b1;
+    end else if (open_done) begin
+      open_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (firmware_take && firmware_open) begin
+      open_command_q <= conn_cmd.data;
+    end else if (erl_take && erl_open) begin
+      open_command_q <= erl_cmd.data;
+    end
+  end
+
+  // Start only after every earlier stop of the connection has entered the pipeline
+  assign open_start = open_valid_q && !stop_pending_q[open_conn] &&
+      !(stop_valid_q && stop_conn_q == open_conn);
+  assign reopen_done = open_done && open_command_q.op == CONN_OPEN;
+  assign open_conn = open_command_q.conn;
 
   // Stopped connections: every connection starts stopped until it is opened
   logic [ConnCount-1:0] conn_stopped_q;
@@ -118,7 +178,7 @@ module cw_pdurx
       conn_stopped_q <= '1;
     end else begin
       if (stop_taken) begin
-        conn_stopped_q[command_q.conn] <= 1'b1;
+        conn_stopped_q[stop_conn_q] <= 1'b1;
       end
       if (reopen_done) begin
         conn_stopped_q[open_conn] <= 1'b0;
@@ -135,8 +195,8 @@ module cw_pdurx
   logic                                 context_full;
   logic      [$clog2(InputDepth+1)-1:0] input_count;
 
-  assign rx_chunk.ready = accepting && input_push_ready && !context_full &&
-      open_state_q == OPEN_IDLE;
+  // Take no chunk while an open is held, so it applies between the chunks before and after it
+  assign rx_chunk.ready = accepting && input_push_ready && !context_full && !open_valid_q;
   assign input_push = rx_chunk.valid && rx_chunk.ready;
 
   cw_fifo #(
@@ -232,8 +292,8 @@ module cw_pdurx
       .context_continue(context_continue),
       .context_data    (context_data),
       .context_pop     (context_pop),
-      .stop_valid      (command_stop),
-      .stop_conn       (command_q.conn),
+      .stop_valid      (stop_valid_q),
+      .stop_conn       (stop_conn_q),
       .stop_taken      (stop_taken),
       .resolve_valid   (resolve_valid),
       .resolve         (resolve),
@@ -365,7 +425,7 @@ module cw_pdurx
     end else begin
       case (open_state_q)
         OPEN_IDLE: begin
-          if (command_open || command_update) begin
+          if (open_start) begin
             open_state_q <= OPEN_DRAIN;
           end
         end
@@ -381,7 +441,7 @@ module cw_pdurx
         end
         OPEN_RESPONSE: begin
           if (conn_cfg.rsp_valid) begin
-            open_state_q <= command_q.op == CONN_UPDATE ? OPEN_FETCH : OPEN_WRITE;
+            open_state_q <= open_command_q.op == CONN_UPDATE ? OPEN_FETCH : OPEN_WRITE;
           end
         end
         OPEN_FETCH: begin
@@ -425,7 +485,7 @@ module cw_pdurx
     open_context.remaining     = pdu_len_t'(BhsBytes);
     open_context.crc           = CrcSeed;
     open_context.dest          = DEST_NONE;
-    if (command_q.op == CONN_UPDATE) begin
+    if (open_command_q.op == CONN_UPDATE) begin
       open_context               = fetched_q;
       open_context.header_digest = open_header_digest_q;
       open_context.data_digest   = open_data_digest_q;
@@ -451,8 +511,8 @@ module cw_pdurx
   logic backlog_busy;
 
   assign busy = input_count != '0 || context_busy || parse_active || parse_waiting != '0 ||
-      sub_valid || check_busy || place_busy || rx_error.valid || command_valid_q ||
-      open_state_q != OPEN_IDLE || backlog_busy;
+      sub_valid || check_busy || place_busy || rx_error.valid || stop_pending_q != '0 ||
+      stop_valid_q || open_valid_q || backlog_busy;
 
   // Errors queued per connection, from registered pushes and pops
   localparam int unsigned ErrorCountWidth = $clog2(ErrorDepth + 1);

@@ -434,6 +434,7 @@ module tb_pdurx;
   longint   response_due  [$];
   bit       answers_held = 1'b0;
   int       held_conn = 0;
+  bit       ends_held = 1'b0;
 
   function automatic void answer(pdu_c pdu);
     hdr_rsp_t response = '0;
@@ -1027,7 +1028,7 @@ module tb_pdurx;
       hdr_rsp_valid_d <= response_queue.size() != 0 && cycle + 1 >= response_due[0] &&
           !(answers_held && int'(response_queue[0].conn) == held_conn);
       if (response_queue.size() != 0) hdr_rsp_data_d <= response_queue[0];
-      pdu_end_ready_d <= !chance(stall_percent);
+      pdu_end_ready_d <= !chance(stall_percent) && !ends_held;
       rx_error_ready_d <= !chance(stall_percent) && !errors_held;
       fw_header_ready_d <= !chance(stall_percent);
       stopped_ready_d <= !chance(stall_percent);
@@ -1118,6 +1119,25 @@ module tb_pdurx;
       stop_expected.push_back(conn);
       stop_pending[conn] = 1'b1;
     end
+  endtask
+
+  // Send a command that must be taken within a bound, whatever the pipeline waits for
+  task automatic send_command_within(bit from_erl, conn_op_e op, int conn, int limit);
+    longint started = cycle;
+    bit taken = 1'b0;
+    fork
+      begin
+        send_command(from_erl, op, conn);
+        taken = 1'b1;
+      end
+    join_none
+    while (!taken) begin
+      @(negedge clk);
+      if (cycle - started > longint'(limit))
+        fail($sformatf("%s of connection %0d not taken in %0d cycles", op.name(), conn, limit));
+    end
+    $display("[%0d] %s of connection %0d taken in %0d cycles", cycle, op.name(), conn,
+             cycle - started);
   endtask
 
   // Prepare one phase of traffic
@@ -1633,6 +1653,77 @@ module tb_pdurx;
              checked_ends);
   endtask
 
+  // Stop the pipeline for good, by holding the answer to a parked header or every PDU end, and
+  // give firmware's commands behind a stop that waits for it. Every command must be taken, and
+  // an update and an open must be applied, before the pipeline moves again.
+  task automatic stalled_commands_phase(bit hold_ends);
+    int   update_conn = 2;
+    int   stop_conn = 3;
+    int   open_conn = 4;
+    pdu_c pdu;
+    fresh_connections();
+
+    // Stall the pipeline
+    if (hold_ends) begin
+      ends_held = 1'b1;
+      for (int index = 0; index < 40; index++) begin
+        chunk_t chunk;
+        int first = streams[0].size();
+        pdu = make_pdu(0, 1'b0, int'(OP_SCSI_CMD), 0, 0);
+        conn_pdus[0].push_back(pdu);
+        chunk.conn  = 0;
+        chunk.timed = 1'b0;
+        for (int position = first; position < streams[0].size(); position++)
+        chunk.bytes.push_back(streams[0][position]);
+        chunks.push_back(chunk);
+      end
+      last_progress = cycle;
+      while (cycle - last_progress < 500) @(negedge clk);
+      if (chunks.size() == 0) fail("the held PDU ends did not stop the input");
+      $display("[%0d] PDU ends held, %0d chunks wait at the input", cycle, chunks.size());
+    end else begin
+      chunk_t chunk;
+      answers_held = 1'b1;
+      held_conn = 0;
+      pdu = make_pdu(0, 1'b0, int'(OP_SCSI_CMD), 0, 0);
+      conn_pdus[0].push_back(pdu);
+      chunk.conn  = 0;
+      chunk.timed = 1'b0;
+      chunk.bytes = streams[0];
+      chunks.push_back(chunk);
+      while (request_ptr[0] != 1) @(negedge clk);
+      repeat (50) @(negedge clk);
+      $display("[%0d] answer to the header of connection 0 held", cycle);
+    end
+
+    // A stop of erl that waits for the pipeline, then firmware's commands
+    send_command_within(1'b1, CONN_STOP, hold_ends ? 1 : 0, 1000);
+    repeat (20) @(negedge clk);
+    conn_hd[update_conn] = !conn_hd[update_conn];
+    conn_session[update_conn] = conn_session[update_conn] + 1'b1;
+    config_memory[update_conn].header_digest = conn_hd[update_conn];
+    config_memory[update_conn].session = conn_session[update_conn];
+    send_command_within(1'b0, CONN_UPDATE, update_conn, 1000);
+    send_command_within(1'b0, CONN_STOP, stop_conn, 1000);
+    send_command_within(1'b0, CONN_FIN, 1, 1000);
+    send_command_within(1'b0, CONN_OPEN, open_conn, 1000);
+    send_command_within(1'b1, CONN_OPEN, open_conn, 1000);
+    send_command_within(1'b0, CONN_UPDATE, update_conn, 1000);
+    repeat (200) @(negedge clk);
+    if (context_memory[update_conn].header_digest != conn_hd[update_conn] ||
+        context_memory[update_conn].session != conn_session[update_conn])
+      fail("CONN_UPDATE not applied while the pipeline waits");
+    if (hold_ends && stop_expected.size() != 2) fail("a stop passed the held PDU ends");
+    $display("[%0d] every command taken and applied while the pipeline waits", cycle);
+
+    // Let the pipeline go and check the rest
+    answers_held = 1'b0;
+    ends_held = 1'b0;
+    wait_phase(7);
+    $display("[%0d] stalled commands done: %0d ends, %0d stops", cycle, checked_ends,
+             checked_stops);
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("pdus=%d", pdus_per_conn)) pdus_per_conn = 20;
@@ -1665,6 +1756,11 @@ module tb_pdurx;
     end
     if ($test$plusargs("overlap")) begin
       overlap_phase();
+      $display("TEST PASSED");
+      $finish;
+    end
+    if ($test$plusargs("header_held") || $test$plusargs("ends_held")) begin
+      stalled_commands_phase($test$plusargs("ends_held"));
       $display("TEST PASSED");
       $finish;
     end
