@@ -483,7 +483,9 @@ Connections and context
    * - 0x604
      - ``RegConnCmdStatus``
      - RO
-     - bit 31 pending, bits 3:0 pending at tcprx, tcptx, pdurx, pdutx
+     - bit 31 pending, bits 3:0 pending at tcprx, tcptx, pdurx, pdutx. A command never waits for you to pop
+       the exception queue. While the event queue is full, tcprx can hold every op except ``CONN_FIN`` and
+       ``CONN_UPDATE``, so keep popping the event queue while you wait
    * - 0x608
      - ``RegConnTableCmd``
      - command

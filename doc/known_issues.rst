@@ -294,6 +294,13 @@ Receive and transmit
   ACK, which the dropped connection does not answer.
 - The RST of a drop at the retransmission or keepalive limit is reported at once, not when it is queued.
   When firmware closes the connection before a descriptor slot frees, the RST is not sent.
+- tcptx's command queues (two entries each) are emptied by the context pipeline, which still waits for a
+  full timer queue, a full release queue to pdutx, its context write-back, and an event of a connection
+  whose event slot is still taken. A command can wait for these, but not for the event queue alone.
+- In pdurx, CONN_OPEN or CONN_UPDATE of a connection that still has a chunk in the unit, a header at task
+  or a stop not yet taken by the parse stage waits for the pipeline, and the next open or update waits
+  behind it. The procedures of the interface document are not expected to give such a command, and no run
+  has produced one.
 - CONN_OPEN in tcptx waits for the frames, slot reads and the held ACK entry of the old use, but not for
   ACK entries of it still in the four-entry input queue. Such an entry would be applied to the new
   context, where its ACK number from the old sequence space is almost always ignored. No run produces it.
@@ -352,6 +359,11 @@ Receive and transmit
 Error recovery
 ~~~~~~~~~~~~~~
 
+- erl takes no input while firmware's event queue is full. Its input queues then fill, and tcprx stops
+  committing once its event queue to erl is full. From then on CONN_OPEN, CONN_STOP, CONN_DROP and
+  CONN_CLOSE wait in tcprx's command register (CONN_UPDATE and CONN_FIN are still taken), ``RegErlCmd``
+  waits once erl's command queue is full, and erl's stops of pdurx and tcptx wait. Firmware that waits for
+  ``RegConnCmdStatus`` must therefore keep popping the event queue.
 - A task acknowledged by TCP in the cycle in which its connection's retention list is emptied for a
   connection drop is left out of the list. At ERL 1 the sweep frees it, at ERL 2 it waits for reassignment
   or Time2Retain.

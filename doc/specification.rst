@@ -493,6 +493,10 @@ Ordering rules
   write-back. The hint may go ahead of the slot write, because tcptx sends the first transmission from the hint
   and waits on ``slot_writes`` before any DRAM access to the connection's slots.
 - StatSN advances only on status-bearing PDUs, and DataSN runs without gaps within a task.
+- A connection command of firmware is taken without waiting for firmware to pop the exception queue or the
+  firmware receive ring. pdurx and tcptx take it without waiting for the event queue either, and tcprx
+  takes CONN_FIN and CONN_UPDATE in any cycle. The waits that remain are listed in the known issues,
+  section Weaknesses.
 
 Rules settled from the design review
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

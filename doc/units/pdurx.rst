@@ -328,8 +328,8 @@ stopped.
 An open or update of a connection that still has a chunk in the unit, a header at task or a
 pending stop waits for the pipeline, and so does the next open or update. Firmware opens a
 connection only after its down event, which follows its ``stopped`` report, and updates it only
-when the initiator waits for the final Login Response, so neither case arises in the documented
-procedures.
+when the initiator waits for the final Login Response, so the documented procedures are not
+expected to give either case.
 
 DMA writes
 ^^^^^^^^^^

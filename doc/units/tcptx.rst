@@ -134,15 +134,24 @@ The send context port carries one request at a time. A pending write-back goes
 before the next read. Write-backs wait in a two-entry queue whose context words
 are in a RAM, read as the write takes the port. The compute is split so that a
 stage holds about one 32-bit add or compare. ``make synth UNIT=tcptx JOBS=2``
-meets setup at WC with +231.1 ps, from ``m_axis_tx_tready`` to ``raw_sent``
-(5 cells). No endpoint of the ACK, pipe estimate or send decision stages and
+meets setup at WC with +137.2 ps, from ``m_axis_tx_tready`` to ``raw_sent``
+(6 cells). No endpoint of the ACK, pipe estimate or send decision stages and
 no path from ``dma_rd.req_ready`` has less than 500 ps of setup slack there. The
-closest endpoints of the context pipeline (+317.5 ps) are the write-back queue
-pointers behind ``tcp_tx.req_ready``. The limits of the configuration (RTO,
+closest endpoints of the context pipeline (+473.8 ps) are the inputs of its
+first-stage RAM. The limits of the configuration (RTO,
 persist, keepalive, retry limits and ``tx_lead_bytes``) are taken from a
 register, one cycle behind the configuration port. The last stage waits while
 the timer command queue is full, whether or not it arms a timer, so the stage
 enable never waits for the timer decision.
+
+An event leaves the last stage into a slot of its connection (64 slots, one
+event each), and the lowest connection with an event waiting moves it into the
+event queue whenever the queue has room. The last stage waits for an event only
+when its connection's slot is still taken. While erl takes no event, commands
+and the operations of other connections therefore go on, and the command queues
+keep taking firmware's and erl's commands. The events of one connection leave in
+order, and those of different connections can leave in another order than they
+were raised.
 
 The retransmission cursor of SACK recovery (below) is kept in one register
 file macro of 64 words, although it has only 2,560 bits, because the flops
@@ -858,7 +867,8 @@ Port                Dir    Content and rules
 ``raw_frame``       in     queued (two entries)
 ``tx_prefetch``     in     ready always high, starts an early payload read
 ``timer_cmd``       out    queued (four entries), RTO, persist and keepalive only
-``event_out``       out    EVT_DROPPED, EVT_RETX_LIMIT, EVT_KEEPALIVE, EVT_CLOSED
+``event_out``       out    EVT_DROPPED, EVT_RETX_LIMIT, EVT_KEEPALIVE, EVT_CLOSED,
+                           queued (four entries) behind one slot per connection
 ``tx_acked``        out    ``acked_slot`` is the first slot not wholly acknowledged, with
                            the open count of the connection
 ``tcp_tx``          ctx    owner, whole-word read and write-back per operation
@@ -1032,6 +1042,11 @@ In the stall runs the ready of the timer, event and release queues is drawn
 again in 3% of the cycles, and is low after a draw with a chance of 40% or
 80%. The queues fill, so the context pipeline stops with operations waiting
 behind its last stage.
+The ``events_held`` run holds ``event_out`` for good, so the event queue fills
+with the answers to erl's drops. It fails when a command of firmware or erl is
+not taken within 1,000 cycles, when an event leaves while the output is held,
+or when any connection does not get exactly one ``EVT_DROPPED`` per drop once
+the output moves again.
 
 ===================== ======================================== ====================================
 Run                   Stimulus                                 Result (``make test
@@ -1062,6 +1077,9 @@ Run                   Stimulus                                 Result (``make te
                                                                dropped
 ``stall_inbound``     as ``inbound_many``, outputs stalled     pass, 803 frames, 6,558 inbound
                       40% of the time                          segments, longest hint wait 32 cycles
+``events_held``       ``event_out`` held for good, 12 drops  pass, every command taken, 12
+                      of connections that are not live, 40     ``EVT_DROPPED`` after the output
+                      ``CONN_UPDATE``, a stop and a close      moves again
 ===================== ======================================== ====================================
 
 Completion latency

@@ -223,6 +223,7 @@ module cw_tcptx
   logic                        event_push;
   conn_event_t                 event_in;
   logic                        event_ready;
+  logic        [ConnCount-1:0] event_waiting_q;
   logic                        acked_push;
   tx_acked_t                   acked_in;
   logic                        acked_ready;
@@ -330,7 +331,7 @@ module cw_tcptx
       .timer_full           (!timer_ready),
       .event_push           (event_push),
       .conn_event           (event_in),
-      .event_full           (!event_ready),
+      .event_waiting        (event_waiting_q),
       .acked_push           (acked_push),
       .acked                (acked_in),
       .acked_full           (!acked_ready),
@@ -363,15 +364,55 @@ module cw_tcptx
       .count     (spare_count_6)
   );
 
+  // Hold each event in a slot of its connection until the event queue has room. A full queue
+  // then stalls only an operation whose connection still has an event waiting, so commands
+  // and the operations of other connections go on while erl takes no event.
+  conn_event_e          event_kind_q [ConnCount];
+  logic                 event_pick_valid;
+  conn_t                event_pick;
+  conn_event_t          event_pick_data;
+
+  always_comb begin
+    event_pick_valid = 1'b0;
+    event_pick = '0;
+    for (int conn = ConnCount - 1; conn >= 0; conn--) begin
+      if (event_waiting_q[conn]) begin
+        event_pick_valid = 1'b1;
+        event_pick = conn_t'(conn);
+      end
+    end
+    event_pick_data.conn = event_pick;
+    event_pick_data.kind = event_kind_q[event_pick];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      event_waiting_q <= '0;
+    end else begin
+      if (event_pick_valid && event_ready) begin
+        event_waiting_q[event_pick] <= 1'b0;
+      end
+      if (event_push) begin
+        event_waiting_q[event_in.conn] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (event_push) begin
+      event_kind_q[event_in.conn] <= event_in.kind;
+    end
+  end
+
   cw_fifo #(
       .Width($bits(conn_event_t)),
       .Depth(OutputDepth)
   ) u_event_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(event_push),
+      .push_valid(event_pick_valid),
       .push_ready(event_ready),
-      .push_data (event_in),
+      .push_data (event_pick_data),
       .pop_valid (event_out.valid),
       .pop_ready (event_out.ready),
       .pop_data  (event_out.data),
@@ -713,7 +754,7 @@ module cw_tcptx
 
   assign busy = sched_pending || pipe_busy || slot_busy || early_busy || !fetch_idle || !mac_idle ||
       desc_valid || ack_valid || hint_valid || cmd_valid || erl_valid || raw_valid ||
-      timer_cmd.valid || event_out.valid || tx_acked.valid;
+      timer_cmd.valid || event_out.valid || tx_acked.valid || event_waiting_q != '0;
 
   (* unused *) logic unused;
   assign unused = ^{

@@ -41,7 +41,7 @@ module cw_tcptx_ctxpipe
     input  logic        timer_full,
     output logic        event_push,
     output conn_event_t conn_event,
-    input  logic        event_full,
+    input  logic [ConnCount-1:0] event_waiting,
     output logic        acked_push,
     output tx_acked_t   acked,
     input  logic        acked_full,
@@ -851,10 +851,12 @@ module cw_tcptx_ctxpipe
   end
   // verilator lint_on UNUSEDSIGNAL
 
-  // Stall when an output queue is full. The timer queue stalls the last stage whether or not
-  // it arms a timer, because the timer decision comes after the sequence add and would put
-  // that add in front of every stage enable. The timer unit drains its queue on its own.
-  assign advance = !(last_valid && (timer_full || (need_event && event_full) ||
+  // Stall when an output queue is full, or when the connection's event slot is still taken.
+  // The timer queue stalls the last stage whether or not it arms a timer, because the timer
+  // decision comes after the sequence add and would put that add in front of every stage
+  // enable. The timer unit drains its queue on its own.
+  assign advance = !(last_valid && (timer_full ||
+                                    (need_event && event_waiting[last_work.op.conn]) ||
                                     (need_acked && acked_full) || !write_ready));
 
   assign timer_push = advance && last_valid && need_timer;

@@ -97,7 +97,7 @@ module tb_tcptx_retransmit;
       .timer_full           (timer_full),
       .event_push           (event_push),
       .conn_event           (conn_event),
-      .event_full           (1'b0),
+      .event_waiting        ('0),
       .acked_push           (acked_push),
       .acked                (acked),
       .acked_full           (1'b0),

@@ -338,7 +338,9 @@ module tb_tcptx_reuse;
   logic output_stall;
 
   assign timer_cmd.ready = !output_stall;
-  assign event_out.ready = !output_stall;
+  bit events_held = 1'b0;
+
+  assign event_out.ready = !output_stall && !events_held;
   assign tx_acked.ready = !output_stall;
 
   // Stall the timer, event and release queues in bursts, so that they fill and stop the
@@ -410,6 +412,57 @@ module tb_tcptx_reuse;
       cmd_waiting.push_back('{op: op, conn: conn_t'(conn)});
       while (cmd_done <= ticket[conn]) @(posedge clk);
     end
+  endtask
+
+  // Give a command that must be taken within 1,000 cycles
+  task automatic command_within(bit from_erl, conn_op_e op, int unsigned conn);
+    longint unsigned started_at = cycle;
+    if (from_erl) erl_waiting.push_back('{op: op, conn: conn_t'(conn)});
+    else cmd_waiting.push_back('{op: op, conn: conn_t'(conn)});
+    while ((from_erl ? erl_waiting.size() : cmd_waiting.size()) != 0) begin
+      if (cycle - started_at > 1000)
+        fail($sformatf("%s of conn %0d from %0s not taken in 1000 cycles", op.name(), conn,
+                       from_erl ? "erl" : "firmware"));
+      @(posedge clk);
+    end
+  endtask
+
+  // Hold the event output for good, queue more drop events than it holds, and then give
+  // firmware's commands and further drops. Each drop of a connection that is not live is
+  // answered by one EVT_DROPPED once the output moves again.
+  task automatic events_held_phase();
+    int unsigned events_seen;
+    longint unsigned deadline_at;
+    @(negedge clk);
+    events_held = 1'b1;
+    for (int unsigned conn = 16; conn < 22; conn++) command_within(1'b1, CONN_DROP, conn);
+    for (int unsigned conn = 32; conn < 62; conn++) command_within(1'b0, CONN_UPDATE, conn);
+    command_within(1'b0, CONN_STOP, 62);
+    command_within(1'b0, CONN_CLOSE, 63);
+    for (int unsigned conn = 22; conn < 28; conn++) command_within(1'b1, CONN_DROP, conn);
+    for (int unsigned conn = 32; conn < 40; conn++) command_within(1'b0, CONN_UPDATE, conn);
+    $display("[%0d] every command taken while the event output is held", cycle);
+    repeat (2000) @(posedge clk);
+    events_seen = 0;
+    foreach (dropped_events[conn]) events_seen += dropped_events[conn];
+    if (events_seen != 0) fail("an event left while the event output was held");
+
+    @(negedge clk);
+    events_held = 1'b0;
+    deadline_at = cycle + 10_000;
+    do begin
+      @(posedge clk);
+      events_seen = 0;
+      for (int unsigned conn = 16; conn < 28; conn++) events_seen += dropped_events[conn];
+      if (cycle > deadline_at) fail($sformatf("%0d of 12 drop events after the output moved",
+                                              events_seen));
+    end while (events_seen != 12 || busy);
+    repeat (100) @(posedge clk);
+    foreach (dropped_events[conn]) begin
+      if (dropped_events[conn] != ((conn >= 16 && conn < 28) ? 1 : 0))
+        fail($sformatf("conn %0d: %0d drop events", conn, dropped_events[conn]));
+    end
+    $display("[%0d] 12 drop events, one for each drop", cycle);
   endtask
 
   // ------------------------------------------------------------------------
@@ -977,6 +1030,12 @@ module tb_tcptx_reuse;
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
     cfg.init_done = 1'b1;
+
+    if ($test$plusargs("events_held")) begin
+      events_held_phase();
+      $display("TEST PASSED");
+      $finish;
+    end
 
     started = 1'b1;
     while (conns_done < conns) begin
