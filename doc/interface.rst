@@ -26,8 +26,8 @@ port is sampled and driven on the rising edge of ``clk``.
        and the context sweep.
    * - MAC transmit
      - master
-     - AXI4-Stream ``m_axis_tx_t*`` with the same signals. ``tuser`` with ``tlast`` asks the MAC to abort
-       the frame. A frame, once started, has no idle beat.
+     - AXI4-Stream ``m_axis_tx_t*`` with the same signals. ``tuser`` is held low. A frame, once started,
+       has no idle beat.
    * - DRAM
      - master
      - AXI4 ``m_axi_*``: 128-bit data, 40-bit address, 5-bit ID, INCR bursts of 16-byte beats, at most 16
@@ -444,7 +444,7 @@ Queues and submissions
      - ``RegRawTxSent``
      - RO
      - bits 15:0, raw frames sent (free-running). A frame counts from the second cycle after its last
-       beat has left the MAC transmit port, also when it left with ``tuser`` set
+       beat has left the MAC transmit port. A frame whose read failed is counted when it is dropped
    * - 0x580
      - ``RegFwCmpTask``
      - RW
@@ -560,7 +560,7 @@ The counters are RO, 32 bits, wrap, and are cleared only by reset.
      - frames received at the MAC port (every beat with ``tlast`` taken), including frames with the error
        flag and frames dropped later
    * - 0x984
-     - frames sent at the MAC port without ``tuser``, raw frames included
+     - frames sent at the MAC port, raw frames included
    * - 0x988
      - PDUs received, counted once each when their header has passed its digest and format checks,
        including PDUs that fail their data digest later
@@ -924,10 +924,11 @@ event queue. An AXI error in a region of one connection (task buffer, sense, rea
 status ring, control area) queues ``EVT_AXI_ERROR`` at once. The block then stops the connection
 itself, without sending a segment, and queues ``EVT_DROPPED`` for it. Firmware decides whether the peer
 gets a FIN or a RST. An error on a raw frame read is reported with region ``REGION_FW_RING`` and
-connection 0, and the frame leaves with ``tuser`` set and is counted by ``RegRawTxSent``. An error on
+connection 0, and the frame is not sent but is counted by ``RegRawTxSent``. An error on
 the header or data of a firmware PDU is reported with region ``REGION_CONTROL`` or
-``REGION_TASK_BUFFER`` and its connection, which the block stops. A firmware PDU or status replay
-whose header read fails is not sent. The stop does not wait for room in the event queue. When a connection goes down, the entries of its requests that are not SCSI commands end at once,
+``REGION_TASK_BUFFER`` and its connection, which the block stops. No byte of a read that got an AXI
+error response is sent. A firmware PDU or status replay whose header read fails is not sent, and a
+frame whose payload read fails is dropped before its first beat. The stop does not wait for room in the event queue. When a connection goes down, the entries of its requests that are not SCSI commands end at once,
 at every error recovery level, because an initiator reassigns only SCSI tasks. An entry that
 firmware holds is freed when firmware completes it, so firmware completes every entry it was
 given, also after the down event. From the stop on, no segment leaves the connection apart from the RST of a drop, frames that have

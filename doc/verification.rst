@@ -1142,8 +1142,8 @@ named otherwise.
        Data-In payload) or write is answered with SLVERR, or firmware drops the first connection at
        level 2 while one of its READs is partway
      - no whole frame of the stopped connection starts later than 64 cycles after the error response
-       or the write of ``RegErlCmd``, apart from one RST after a drop. A frame aborted with ``tuser``
-       is allowed. The other session completes its commands
+       or the write of ``RegErlCmd``, apart from one RST after a drop. The other session completes its
+       commands
    * - ``index_reuse``
      - rings of four slots. A connection runs 8 READs and WRITEs and is dropped with a 64 KiB READ in
        flight. Its index is handed over again to a new session with a new tuple, other digests, another

@@ -870,8 +870,7 @@ Port                Dir    Content and rules
                            payload reads (tag 2, region TASK_BUFFER), which go
                            first
 ``dma_wr``          dma    data digest write-back, one 8-byte write per slot
-MAC transmit        out    frames without FCS, ``tuser`` on the last beat of a frame
-                           whose payload read returned an AXI error
+MAC transmit        out    frames without FCS, ``tuser`` held low
 =================== ====== =========================================================
 
 No queued input is accepted during reset or in its first cycle, and no
@@ -882,9 +881,14 @@ still processed.
 Errors
 ^^^^^^
 
-An AXI error on a payload or raw frame read sets ``tuser`` on the last beat of
-that frame, so the MAC drops it. The sender state is not changed, and the data
-is sent again after an RTO. An AXI error on a slot read leaves the slot out of
+A frame whose payload or raw frame read got an AXI error response is dropped
+at the MAC stage before its first beat, so no byte of the failed read is
+offered on ``m_axis_tx``. This works because the TCP checksum is in the header,
+so the whole payload has been read before the frame starts. A dropped segment
+is handled like a lost one. The sender state is not changed, the sequence edge
+used for the RST of a drop does not move, and the data would be sent again
+after an RTO. A dropped raw frame is counted by ``raw_sent`` as if it had been
+sent. An AXI error on a slot read leaves the slot out of
 the cache and does not wake the connection, so the read is tried again only on
 its next event (an ACK, a hint or an expiry), never in a loop. dma reports both errors to firmware. An
 error on a raw frame is reported with connection 0 and changes no connection. An error on a payload or
@@ -1005,7 +1009,8 @@ Stop and reuse tests
 stores, DRAM (reads take their data as the request is taken), the slot writer
 of pdutx (each slot is written to the ring as its hint is taken, and
 ``slot_writes`` stays set for 10 to 50 cycles), and a peer that acknowledges
-the data in order. The MAC takes a beat in 85% of the cycles. Each connection
+the data in order. The MAC takes a beat in 85% of the cycles. The bench fails
+any frame that leaves with ``tuser`` set. Each connection
 runs a series of uses of its index, each with a new ISS, new ports, and its own
 VLAN tag and digest settings chosen at random. A use other than the last is
 stopped after 1,500 to 6,000 cycles by erl CONN_STOP, erl CONN_DROP, firmware
@@ -1028,6 +1033,16 @@ In the inbound runs the peer also sends a 10-byte segment on every connection of
 its last use at a fixed interval, which reaches the unit as an ACK entry that
 repeats the peer's last ACK, while the PDUs are posted 38 cycles apart. These
 runs fail when a hint waits more than 200 cycles for ``tx_hint.ready``.
+In the read error runs, each use other than the last is stopped in another
+way. The next payload read of the connection is answered with SLVERR on its
+first beat, which carries 0xee in every byte. erl CONN_STOP follows 200 to
+1,500 cycles after the error response, so that frames of the connection reach
+the MAC stage before the halt. From the error on, the peer accepts holes in the
+stream of the use. These runs also fail when the number of frames that the MAC stage drops for a read error
+differs from the number of failed reads. Two raw frames of 100 bytes are
+queued at the start, and the read of the first gets SLVERR. The run fails
+unless exactly the second leaves the MAC, byte for byte, and ``raw_sent``
+counts both.
 In the stall runs the ready of the timer, event and release queues is drawn
 again in 3% of the cycles, and is low after a draw with a chance of 40% or
 80%. The queues fill, so the context pipeline stops with operations waiting
@@ -1062,6 +1077,12 @@ Run                   Stimulus                                 Result (``make te
                                                                dropped
 ``stall_inbound``     as ``inbound_many``, outputs stalled     pass, 803 frames, 6,558 inbound
                       40% of the time                          segments, longest hint wait 32 cycles
+``read_error``        4 connections, 6 uses, rings of 8        pass, 503 frames, 20 failed payload
+                      slots, 40 PDUs a use, read error stops   reads, 20 frames dropped for them,
+                                                               one raw frame dropped, 2 counted
+``read_error_busy``   8 connections, 4 uses, rings of 16       pass, 651 frames, 24 failed payload
+                      slots, 60 PDUs a use, read error stops,  reads, 24 frames dropped for them,
+                      outputs stalled 40% of the time          one raw frame dropped, 2 counted
 ===================== ======================================== ====================================
 
 Completion latency

@@ -573,7 +573,6 @@ module cw_tcptx_mac
   logic                                       suppress;
   logic        [                        13:0] payload_left;
   logic                                       out_clears_force_q;
-  logic                                       out_error_q;
   seq_t                                       out_ack_q;
   logic        [                        15:0] out_window_q;
   logic        [                        13:0] start_length;
@@ -581,12 +580,14 @@ module cw_tcptx_mac
   logic                                       halted_frame;
 
   // A pure ACK that is no longer owed is dropped here, and so is every frame of a stopped
-  // connection apart from the RST of a drop, never in the cycle another frame ends
+  // connection apart from the RST of a drop, never in the cycle another frame ends. A frame
+  // whose payload read got an AXI error response is dropped too, before its first beat, because
+  // a cut-through MAC would put the error bytes on the wire even with tuser set.
   assign halted_frame = frame_q.kind != SEG_RAW && !frame_q.flags.rst && halted[frame_q.conn];
   assign suppress = prep_q == PREP_READY && sum_have_q && !frame_done &&
-      ((!send_q && frame_q.kind == SEG_ACK) || halted_frame);
+      ((!send_q && frame_q.kind == SEG_ACK) || halted_frame || frame_sum_q.error);
   assign stream_start = suppress || (prep_q == PREP_READY && sum_have_q && send_q &&
-                                     !halted_frame && depart_space &&
+                                     !halted_frame && !frame_sum_q.error && depart_space &&
                                      (stream_q == STREAM_IDLE || frame_done));
   assign stream_near_end = stream_q == STREAM_IDLE ||
       (stream_q == STREAM_PAYLOAD && beats_q - beats_fed_q <= 13'(PrepLead)) ||
@@ -716,7 +717,6 @@ module cw_tcptx_mac
   always_ff @(posedge clk) begin
     if (stream_start && !suppress) begin
       out_frame_q <= frame_q;
-      out_error_q <= frame_sum_q.error;
       out_header_q <= header_q;
       header_sent_q <= '0;
       beats_q <= 13'((15'(frame_q.len) + 15'd7) >> 3);
@@ -756,13 +756,15 @@ module cw_tcptx_mac
   assign m_axis_tx_tdata = out_data;
   assign m_axis_tx_tkeep = mac_keep_t'((9'h1 << out_count) - 1'b1);
   assign m_axis_tx_tlast = out_last;
-  assign m_axis_tx_tuser = out_last && out_error_q;
+  assign m_axis_tx_tuser = 1'b0;
 
-  // Report the frame as gone and free its staging space
+  // Report the frame as gone and free its staging space. A dropped raw frame has no
+  // departure, so it is counted as a raw frame sent.
   assign release_valid = frame_done || suppress;
   assign payload_sent = (frame_done && out_frame_q.len != '0) || (suppress && frame_q.len != '0);
   assign release_beats = suppress ? 13'((15'(frame_q.len) + 15'd7) >> 3) : beats_q;
-  assign depart_valid = (frame_done && out_frame_q.kind != SEG_RAW) || suppress;
+  assign depart_valid = (frame_done && out_frame_q.kind != SEG_RAW) ||
+      (suppress && frame_q.kind != SEG_RAW);
   assign depart.conn = suppress ? frame_q.conn : out_frame_q.conn;
   assign depart.clears_force = suppress ? clears_force_q : out_clears_force_q;
   assign depart.sent = !suppress;

@@ -22,12 +22,15 @@ module tb_tcptx_reuse;
   int unsigned post_gap = 0;
   longint unsigned hint_wait_max = 0;
   int unsigned stall_percent = 0;
+  bit read_error = 0;
 
   // A frame may still start this many cycles after the stop was taken: the cycle in which it
   // is taken and the lead of the MAC packer
   localparam int unsigned StopSlack = 4;
   localparam addr_t RingBase = 40'h10_0000_0000;
   localparam addr_t DataBase = 40'h20_0000_0000;
+  localparam addr_t RawBase = 40'h30_0000_0000;
+  localparam int unsigned RawBytes = 100;
 
   // ------------------------------------------------------------------------
   // Interfaces and the unit
@@ -194,6 +197,7 @@ module tb_tcptx_reuse;
     int unsigned pdus_posted;
     int unsigned tail;
     bit stopped;
+    bit errored;
     longint unsigned stop_cycle;
     int unsigned stop_kind;
     int unsigned resets;
@@ -210,7 +214,7 @@ module tb_tcptx_reuse;
   longint unsigned stall_until[ConnCount];
   int unsigned frames_checked = 0;
   int unsigned data_frames = 0;
-  int unsigned stops_done[4];
+  int unsigned stops_done[5];
   int unsigned late_total = 0;
   int unsigned conns_done = 0;
 
@@ -258,9 +262,46 @@ module tb_tcptx_reuse;
 
   typedef struct {
     dma_tag_t tag;
+    int unsigned conn;
+    bit raw;
+    bit error;
     longint unsigned due;
     axi_data_t beats[$];
   } read_job_t;
+
+  // A payload read of an armed connection gets SLVERR on its first beat, which carries 0xee
+  bit error_armed[ConnCount];
+  longint unsigned error_cycle[ConnCount];
+  int unsigned errors_injected = 0;
+
+  // Two raw frames, the first of which gets SLVERR on its first beat
+  raw_frame_t raw_waiting[$];
+  byte unsigned raw_image[$];
+  int unsigned raw_errors = 0;
+  int unsigned raw_frames_seen = 0;
+  int unsigned raw_sent_count = 0;
+
+  always_comb begin
+    raw_frame.valid = raw_waiting.size() != 0;
+    raw_frame.data = raw_frame.valid ? raw_waiting[0] : '0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && raw_frame.valid && raw_frame.ready) void'(raw_waiting.pop_front());
+    if (rst_n && raw_sent) raw_sent_count++;
+  end
+
+  task automatic queue_raw_frames();
+    for (int unsigned index = 0; index < RawBytes; index++) begin
+      byte unsigned value;
+      value = index == 12 ? 8'h88 : index == 13 ? 8'hB5 : 8'($urandom);
+      dram[RawBase + addr_t'(index)] = 8'($urandom);
+      dram[RawBase + 40'h1000 + addr_t'(index)] = value;
+      raw_image.push_back(value);
+    end
+    raw_waiting.push_back('{addr: RawBase, len: frame_len_t'(RawBytes)});
+    raw_waiting.push_back('{addr: RawBase + 40'h1000, len: frame_len_t'(RawBytes)});
+  endtask
 
   read_job_t reads[$];
   int unsigned read_beat = 0;
@@ -278,6 +319,15 @@ module tb_tcptx_reuse;
       count = (int'(dma_rd.req.addr[3:0]) + int'(dma_rd.req.len) + 15) / 16;
       job.beats.delete();
       job.tag = dma_rd.req.tag;
+      job.conn = int'(dma_rd.req.conn);
+      job.error = 1'b0;
+      job.raw = dma_rd.req.region == REGION_FW_RING;
+      if (job.raw) begin
+        job.error = dma_rd.req.addr == RawBase;
+      end else if (dma_rd.req.tag != '0 && error_armed[dma_rd.req.conn]) begin
+        error_armed[dma_rd.req.conn] = 1'b0;
+        job.error = 1'b1;
+      end
       if (debug) $display("[%0d] read %h len %0d tag %0d", cycle, dma_rd.req.addr, dma_rd.req.len, dma_rd.req.tag);
       job.due = cycle + 64'(20 + $urandom_range(30));
       for (int unsigned beat = 0; beat < count; beat++) begin
@@ -285,11 +335,19 @@ module tb_tcptx_reuse;
         for (int unsigned lane = 0; lane < 16; lane++) begin
           data[8*lane+:8] = dram_byte(block + addr_t'(16 * beat) + addr_t'(lane));
         end
-        job.beats.push_back(data);
+        job.beats.push_back(job.error && beat == 0 ? {16{8'hEE}} : data);
       end
       reads.push_back(job);
     end
     if (rst_n && dma_rd.rsp_valid && dma_rd.rsp_ready) begin
+      if (dma_rd.rsp.error && reads[0].raw) begin
+        raw_errors++;
+      end else if (dma_rd.rsp.error) begin
+        error_cycle[reads[0].conn] = cycle;
+        current[reads[0].conn].errored = 1'b1;
+        errors_injected++;
+        if (debug) $display("[%0d] conn %0d: read error", cycle, reads[0].conn);
+      end
       if (dma_rd.rsp.last) begin
         void'(reads.pop_front());
         read_beat = 0;
@@ -307,6 +365,7 @@ module tb_tcptx_reuse;
       dma_rd.rsp.data = reads[0].beats[read_beat];
       dma_rd.rsp.last = read_beat + 1 == reads[0].beats.size();
       dma_rd.rsp.tag = reads[0].tag;
+      dma_rd.rsp.error = reads[0].error && read_beat == 0;
     end
   end
 
@@ -333,8 +392,6 @@ module tb_tcptx_reuse;
   assign timer_expiry.data = '0;
   assign tx_prefetch.valid = 1'b0;
   assign tx_prefetch.data = '0;
-  assign raw_frame.valid = 1'b0;
-  assign raw_frame.data = '0;
   logic output_stall;
 
   assign timer_cmd.ready = !output_stall;
@@ -734,7 +791,7 @@ module tb_tcptx_reuse;
         job.ack = use_now.peer_next;
         job.due = cycle + 64'(30 + $urandom_range(200));
         acks.push_back(job);
-      end else if (!use_now.stopped && seq_lt(use_now.peer_next, seq)) begin
+      end else if (!use_now.stopped && !use_now.errored && seq_lt(use_now.peer_next, seq)) begin
         fail($sformatf("conn %0d use %0d: segment at %0d leaves a hole from %0d",
                        use_now.conn, use_now.number, offset, use_now.peer_next - use_now.start));
       end
@@ -743,10 +800,12 @@ module tb_tcptx_reuse;
 
   // Count the frames of stopped connections that the unit drops, and the hints of earlier uses
   int unsigned frames_dropped = 0;
+  int unsigned error_frames_dropped = 0;
   int unsigned hints_dropped = 0;
 
   always @(posedge clk) begin
     if (rst_n && dut.u_mac.suppress && dut.u_mac.halted_frame) frames_dropped++;
+    if (rst_n && dut.u_mac.suppress && dut.u_mac.frame_sum_q.error) error_frames_dropped++;
     if (rst_n && dut.u_sched.hint_drop) hints_dropped++;
   end
 
@@ -764,7 +823,17 @@ module tb_tcptx_reuse;
       end
       if (mac_tlast) begin
         if (mac_tuser) fail("frame with tuser set");
-        check_frame();
+        if (frame.size() > 13 && frame[12] == 8'h88 && frame[13] == 8'hB5) begin
+          raw_frames_seen++;
+          if (frame.size() != raw_image.size()) fail($sformatf("raw frame of %0d bytes", frame.size()));
+          foreach (raw_image[i]) begin
+            if (frame[i] != raw_image[i]) begin
+              fail($sformatf("byte %0d of the raw frame is %h, expected %h", i, frame[i], raw_image[i]));
+            end
+          end
+        end else begin
+          check_frame();
+        end
         frame.delete();
         frame_offered = 1'b0;
       end
@@ -851,15 +920,26 @@ module tb_tcptx_reuse;
         // stall the MAC, so frames of the connection wait in the staging buffer at the stop
         stall_until[conn] = cycle + 64'($urandom_range(300, 2100));
         repeat ($urandom_range(100, 600)) @(posedge clk);
-        stop_kind[conn] = $urandom_range(3);
+        stop_kind[conn] = read_error ? 4 : $urandom_range(3);
         drops_before[conn] = dropped_events[conn];
         case (stop_kind[conn])
           0: send_cmd(1'b1, CONN_STOP, conn);
           1: send_cmd(1'b1, CONN_DROP, conn);
           2: send_cmd(1'b0, CONN_STOP, conn);
-          default: send_cmd(1'b0, CONN_CLOSE, conn);
+          3: send_cmd(1'b0, CONN_CLOSE, conn);
+          default: begin
+            // Fail the next payload read and stop late, as erl does behind a full event queue
+            error_cycle[conn] = 0;
+            error_armed[conn] = 1'b1;
+            deadline[conn] = cycle + 20_000;
+            while (error_cycle[conn] == 0 && cycle < deadline[conn]) @(posedge clk);
+            error_armed[conn] = 1'b0;
+            repeat ($urandom_range(200, 1500)) @(posedge clk);
+            send_cmd(1'b1, CONN_STOP, conn);
+          end
         endcase
-        working[conn].stop_cycle = stop_kind[conn] < 2 ? erl_taken[conn] : cmd_taken[conn];
+        working[conn].stop_cycle = stop_kind[conn] < 2 || stop_kind[conn] == 4 ? erl_taken[conn] :
+            cmd_taken[conn];
         working[conn].stop_kind = stop_kind[conn];
         working[conn].stopped = 1'b1;
         stops_done[stop_kind[conn]]++;
@@ -945,6 +1025,7 @@ module tb_tcptx_reuse;
     void'($value$plusargs("post_gap=%d", post_gap));
     void'($value$plusargs("hint_wait=%d", hint_wait_max));
     void'($value$plusargs("stall_percent=%d", stall_percent));
+    read_error = $test$plusargs("read_error");
     void'($urandom(seed));
     $display("tb_tcptx_reuse: seed %0d, %0d connections, %0d uses each, ring of %0d slots, %0d PDUs a use",
              seed, conns, uses, 1 << ring_shift, pdus);
@@ -969,6 +1050,8 @@ module tb_tcptx_reuse;
       stall_until[conn] = 0;
       inbound_on[conn] = 1'b0;
       inbound_due[conn] = 0;
+      error_armed[conn] = 1'b0;
+      error_cycle[conn] = 0;
       peer_sent[conn] = 0;
       peer_acked[conn] = '0;
     end
@@ -978,6 +1061,7 @@ module tb_tcptx_reuse;
     repeat (5) @(posedge clk);
     cfg.init_done = 1'b1;
 
+    if (read_error) queue_raw_frames();
     started = 1'b1;
     while (conns_done < conns) begin
       if (cycle > limit_cycles) fail("run did not finish");
@@ -996,6 +1080,20 @@ module tb_tcptx_reuse;
              frames_dropped, hints_dropped, late_total);
     $display("tb_tcptx_reuse: %0d inbound segments, longest hint wait %0d cycles", inbound_segments,
              hint_wait_worst);
+    if (read_error) begin
+      $display("tb_tcptx_reuse: %0d payload reads failed, %0d stops by read error, %0d frames dropped for it",
+               errors_injected, stops_done[4], error_frames_dropped - raw_errors);
+      $display("tb_tcptx_reuse: raw frames: %0d read errors, %0d at the MAC, %0d counted as sent",
+               raw_errors, raw_frames_seen, raw_sent_count);
+      if (errors_injected == 0) fail("no payload read was failed");
+      if (raw_errors != 1 || raw_frames_seen != 1 || raw_sent_count != 2) begin
+        fail("expected one raw read error, one raw frame at the MAC and two raw frames counted");
+      end
+      if (error_frames_dropped != errors_injected + raw_errors) begin
+        fail($sformatf("%0d payload and raw reads failed but %0d frames dropped for them",
+                       errors_injected + raw_errors, error_frames_dropped));
+      end
+    end
     $display("TEST PASSED");
     $finish;
   end

@@ -147,8 +147,8 @@ task automatic stop_watch_frames(output stop_monitor monitor);
 endtask
 
 // Frames of one connection that leave after its stop. After an AXI error the stop is at the
-// error response, after a drop at the write of RegErlCmd, each plus the slack. Later, only a frame
-// aborted with tuser, or the one RST of a drop, may leave.
+// error response, after a drop at the write of RegErlCmd, each plus the slack. Later, only the one
+// RST of a drop may leave.
 function automatic int unsigned stop_late_frames(stop_monitor monitor, bit [15:0] port,
                                                  longint unsigned stopped_at, bit drop,
                                                  output string first);
@@ -157,7 +157,6 @@ function automatic int unsigned stop_late_frames(stop_monitor monitor, bit [15:0
   foreach (monitor.frames[i]) begin
     stop_frame frame = monitor.frames[i];
     if (!frame.tcp || frame.dst_port != port || frame.first_beat <= stopped_at) continue;
-    if (!drop && frame.aborted) continue;
     if (drop && frame.flags[2] && resets == 0) begin
       resets++;
       continue;
