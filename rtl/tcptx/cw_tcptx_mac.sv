@@ -582,10 +582,15 @@ module cw_tcptx_mac
   // A pure ACK that is no longer owed is dropped here, and so is every frame of a stopped
   // connection apart from the RST of a drop, never in the cycle another frame ends. A frame
   // whose payload read got an AXI error response is dropped too, before its first beat, because
-  // a cut-through MAC would put the error bytes on the wire even with tuser set.
+  // a cut-through MAC would put the error bytes on the wire even with tuser set. It waits for an
+  // idle stream instead of the end of a frame, to keep m_axis_tx_tready off the raw_sent path.
+  logic error_drop;
+
   assign halted_frame = frame_q.kind != SEG_RAW && !frame_q.flags.rst && halted[frame_q.conn];
-  assign suppress = prep_q == PREP_READY && sum_have_q && !frame_done &&
-      ((!send_q && frame_q.kind == SEG_ACK) || halted_frame || frame_sum_q.error);
+  assign error_drop = prep_q == PREP_READY && sum_have_q && frame_sum_q.error &&
+      stream_q == STREAM_IDLE;
+  assign suppress = error_drop || (prep_q == PREP_READY && sum_have_q && !frame_done &&
+                                   ((!send_q && frame_q.kind == SEG_ACK) || halted_frame));
   assign stream_start = suppress || (prep_q == PREP_READY && sum_have_q && send_q &&
                                      !halted_frame && !frame_sum_q.error && depart_space &&
                                      (stream_q == STREAM_IDLE || frame_done));
