@@ -25,10 +25,6 @@ failures, so they do not fail CI.
        Command PDU, which ends the segment, takes 94, 93 and 95 cycles from its last byte to the AW of its
        backend doorbell, and the first takes 81 over IPv6 on a VLAN, so they miss the 80-cycle command
        latency target (section Targets).
-   * - ``erl/fw_data_error_full``
-     - While the event queue is full of ``EVT_DROPPED`` and erl holds further drops, a firmware NOP-In whose
-       data read on one line is answered with SLVERR leaves as an aborted frame (``tuser``) that carries 256
-       bytes of 0xee.
    * - ``erl/random_erl1``
      - Level 1 with PDUs spoiled both ways. The initiator loses the status-bearing Data-In of StatSN n and
        discards the next one (StatSN n + 1) for a data digest error, then sends a Data SNACK for the second
