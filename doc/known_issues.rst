@@ -146,15 +146,17 @@ Targets
        tried
    * - clock
      - 390.625 MHz at the slow corner
-     - met at synthesis. The whole design, with 60 ps of setup and 40 ps of hold uncertainty, maps to
-       1,142,939 cells and meets setup at WC with +185.0 ps, the worst path in task, with no failing endpoint
-       (``make synth``). Hold at BC fails by at most 44.9 ps on 19,362 endpoints before hold repair, which
-       only the layout does, and the unbuffered reset net has -588.6 ps of setup, which buffering in layout
-       must fix. The previous version's RTL gave +32.5 ps in the same target with task's RTL unchanged, so
-       the figure moves by about 150 ps between runs. tcprx alone misses setup at WC by 30.4 ps on one
-       path, from ``time_base`` to the delayed-ACK deadline register of its first decision stage, under
-       the 1,024 ps input and output delays of a unit run (``make synth UNIT=tcprx``). Its paths from
-       input to output ports meet with +11.4 ps in that run, and the whole design meets both. No layout
+     - met at synthesis on the previous version's RTL. The whole design, with 60 ps of setup and 40 ps of
+       hold uncertainty, maps to 1,142,939 cells and meets setup at WC with +185.0 ps, the worst path in task,
+       with no failing endpoint (``make synth``, run twice on that RTL with the same figures). Hold at BC
+       fails by at most 44.9 ps on 19,362 endpoints before hold repair, which only the layout does, and the
+       unbuffered reset net has -588.6 ps of setup, which buffering in layout must fix. The RTL before that
+       gave +32.5 ps in the same target with task's RTL unchanged, so the figure moves by about 150 ps
+       between versions. This version's RTL was run unit by unit only (``make synth UNIT=tcptx`` and
+       ``make synth-units UNITS="tcprx task pdutx"``): tcptx +27.8 ps, task +58.2 ps and pdutx +83.3 ps, and
+       tcprx misses by 30.4 ps on one path from ``time_base`` to the delayed-ACK deadline register of its
+       first decision stage under the 1,024 ps input delay of a unit run, with its port-to-port paths at
+       +11.4 ps. No layout
        has confirmed any of these figures
    * - coverage
      - 90% of the line and branch points of every unit and of the whole RTL, and every cover point hit

@@ -633,11 +633,67 @@ tcprx are paths from one port to another in the same cycle. Nine run from ``fs_r
 reassembly settings were registered had these paths above +17 ps and failed instead by 28.2 ps from
 ``cfg.reassembly_shift`` to the walk registers of the expander.
 
+Units of this version
+~~~~~~~~~~~~~~~~~~~~~
+
+The units whose RTL this version changed were run once more. ``make synth UNIT=tcptx JOBS=2`` and
+``make synth-units UNITS="tcprx task pdutx" SYNTH_PARALLEL=1`` ran on this version's RTL, at full size, on a
+machine that also ran simulations:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Flops
+     - RAM macros
+     - Setup WC (ps)
+     - Hold BC (ps)
+   * - ``tcprx``
+     - 93,406
+     - 18,035
+     - 12,988
+     - 44
+     - -30.4 (1 failing)
+     - -62.8
+   * - ``task``
+     - 224,504
+     - 50,007
+     - 33,668
+     - 87
+     - +58.2
+     - -38.6
+   * - ``pdutx``
+     - 150,485
+     - 25,971
+     - 28,030
+     - 17
+     - +83.3
+     - -38.3
+   * - ``tcptx``
+     - 271,914
+     - 63,413
+     - 46,177
+     - 190
+     - +27.8
+     - -62.8
+
+The tcprx miss is one path from the ``time_base`` input to the delayed-ACK deadline register of the first
+decision stage (32 cells), under the 1,024 ps input delay of a unit run. Its paths from port to port meet
+with +11.4 ps (``rx_segment.valid`` to ``tcp_rx.req_index``). task's worst path runs from the window stage's
+mirror index to its reserve start register (46 cells), pdutx's from ``task_tx.req_ready`` to ``fw_sent``,
+and tcptx's from ``m_axis_tx_tready`` to ``raw_sent`` (10 cells). pdurx, dma and erl were run with
+``make synth UNIT=...`` on their final RTL before the merge, each beside other changes that do not touch
+them: pdurx +164.0 ps (``conn_cmd.data`` to ``conn_cmd.ready``), dma +222.4 ps and erl +659.4 ps, all with
+no failing endpoint.
+
 Whole design
 ~~~~~~~~~~~~
 
-``make synth JOBS=2`` of the whole design ran on this version's RTL, with the clock uncertainty of
-`Constraints`_, on a machine that also ran simulations. Yosys took 4,201 s:
+``make synth JOBS=2`` of the whole design ran on the previous version's RTL, with the clock uncertainty of
+`Constraints`_, on a machine that also ran simulations. Yosys took 4,201 s, and a second run on the same RTL
+gave the same figures. This version's RTL has not been through the whole-design run:
 
 .. list-table::
    :header-rows: 1
@@ -721,7 +777,7 @@ fw includes its read share module (585 cells). The worst setup endpoints are in 
 read data to the task mirror flops (+185.0 ps, 41 cells). The worst endpoint of dma has +381.1 ps, of
 rxparse +422.9 ps and of tcptx +433.3 ps, and every other unit is above +500 ps. Setup at BC has +973.6 ps.
 The paths that cross units without a flop, named under `Units as the top`_, meet the clock in this run. The
-reset net is left unbuffered and is not counted. The same target on the RTL of the previous version, whose
+reset net is left unbuffered and is not counted. The same target on the RTL of the version before it, whose
 task RTL is the same, gave +32.5 ps at task's window stage (1,129,971 cells), so the worst slack moves by
 about 150 ps between runs of the flow on nearly the same netlist.
 
@@ -733,9 +789,8 @@ counted above.
 Misses
 ------
 
-- tcprx alone fails setup at WC by 54.6 ps
-  on 11 paths from one port to another in the same cycle (``make synth-units UNITS="tcprx pdutx"``), under
-  the 1,024 ps input and output delays of a unit run.
+- tcprx alone fails setup at WC by 30.4 ps on one path from the ``time_base`` input
+  (``make synth-units UNITS="tcprx task pdutx"``), under the 1,024 ps input delay of a unit run.
 - Hold at BC fails on 19,362 endpoints of the whole design by at most 44.9 ps before hold repair, which only
   the layout does.
 - ``tcptx`` failed setup at WC by 298.5 ps (``make synth UNIT=tcptx``) before its stall was registered, on
