@@ -153,7 +153,7 @@ Targets
        unbuffered reset net has -588.6 ps of setup, which buffering in layout must fix. The RTL before that
        gave +32.5 ps in the same target with task's RTL unchanged, so the figure moves by about 150 ps
        between versions. This version's RTL was run unit by unit only (``make synth UNIT=tcptx`` and
-       ``make synth-units UNITS="tcprx task pdutx"``): tcptx +27.8 ps, task +58.2 ps and pdutx +83.3 ps, and
+       ``make synth-units``): tcptx +159.0 ps, pdurx +183.3 ps, task +58.2 ps and pdutx +83.3 ps, and
        tcprx misses by 30.4 ps on one path from ``time_base`` to the delayed-ACK deadline register of its
        first decision stage under the 1,024 ps input delay of a unit run, with its port-to-port paths at
        +11.4 ps. No layout

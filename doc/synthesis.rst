@@ -636,9 +636,9 @@ reassembly settings were registered had these paths above +17 ps and failed inst
 Units of this version
 ~~~~~~~~~~~~~~~~~~~~~
 
-The units whose RTL this version changed were run once more. ``make synth UNIT=tcptx JOBS=2`` and
-``make synth-units UNITS="tcprx task pdutx" SYNTH_PARALLEL=1`` ran on this version's RTL, at full size, on a
-machine that also ran simulations:
+The units whose RTL this version changed were run once more, at full size, on a machine that also ran
+simulations. ``make synth-units UNITS="tcprx task pdutx" SYNTH_PARALLEL=1`` and ``make synth-units
+UNITS="pdurx tcptx" SYNTH_PARALLEL=1`` ran on this version's RTL:
 
 .. list-table::
    :header-rows: 1
@@ -672,21 +672,29 @@ machine that also ran simulations:
      - +83.3
      - -38.3
    * - ``tcptx``
-     - 271,914
-     - 63,413
-     - 46,177
+     - 271,079
+     - 63,337
+     - 46,241
      - 190
-     - +27.8
+     - +159.0
+     - -62.8
+   * - ``pdurx``
+     - 80,429
+     - 11,609
+     - 13,233
+     - 5
+     - +183.3
      - -62.8
 
 The tcprx miss is one path from the ``time_base`` input to the delayed-ACK deadline register of the first
 decision stage (32 cells), under the 1,024 ps input delay of a unit run. Its paths from port to port meet
 with +11.4 ps (``rx_segment.valid`` to ``tcp_rx.req_index``). task's worst path runs from the window stage's
 mirror index to its reserve start register (46 cells), pdutx's from ``task_tx.req_ready`` to ``fw_sent``,
-and tcptx's from ``m_axis_tx_tready`` to ``raw_sent`` (10 cells). pdurx, dma and erl were run with
-``make synth UNIT=...`` on their final RTL before the merge, each beside other changes that do not touch
-them: pdurx +164.0 ps (``conn_cmd.data`` to ``conn_cmd.ready``), dma +222.4 ps and erl +659.4 ps, all with
-no failing endpoint.
+tcptx's from ``m_axis_tx_tready`` to ``raw_sent`` (6 cells), and pdurx's from ``conn_cmd.data`` to
+``conn_cmd.ready``. The same tcptx path gave +27.8 ps over 10 cells in ``make synth UNIT=tcptx`` on the
+RTL before its event slots took the library arbiter, which does not touch it, so the figure moves between
+runs. dma and erl were run with ``make synth UNIT=...`` on their final RTL before the merge, beside other
+changes that do not touch them: dma +222.4 ps and erl +659.4 ps, both with no failing endpoint.
 
 Whole design
 ~~~~~~~~~~~~

@@ -302,8 +302,8 @@ open or update while the previous open or update of either source is still held,
 connection whose open or update is held.
 
 ``CONN_STOP`` and ``CONN_DROP`` (from fw or erl) set the connection's bit in a pending vector of 64
-bits and are done at once. The parse stage takes pending stops one at a time, lowest connection
-first, as soon as it advances and the connection has no header at task. Taking the stop marks the
+bits and are done at once. The parse stage takes pending stops one at a time, in round-robin
+order over the connections, as soon as it advances and the connection has no header at task. Taking the stop marks the
 connection stopped, and a stop marker then travels down the pipeline behind every byte already
 taken, closes the open write, and the connection is reported on ``stopped`` after every write
 before it has completed. Chunks of a stopped connection are consumed and dropped. Two stops of one

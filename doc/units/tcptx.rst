@@ -133,9 +133,9 @@ fields back in as the context pipeline does.
 The send context port carries one request at a time. A pending write-back goes
 before the next read. Write-backs wait in a two-entry queue whose context words
 are in a RAM, read as the write takes the port. The compute is split so that a
-stage holds about one 32-bit add or compare. ``make synth UNIT=tcptx JOBS=2``
-meets setup at WC with +137.2 ps, from ``m_axis_tx_tready`` to ``raw_sent``
-(6 cells). No endpoint of the ACK, pipe estimate or send decision stages and
+stage holds about one 32-bit add or compare. ``make synth-units UNITS="pdurx
+tcptx"`` meets setup at WC with +159.0 ps, from ``m_axis_tx_tready`` to
+``raw_sent`` (6 cells). No endpoint of the ACK, pipe estimate or send decision stages and
 no path from ``dma_rd.req_ready`` has less than 500 ps of setup slack there. The
 closest endpoints of the context pipeline (+473.8 ps) are the inputs of its
 first-stage RAM. The limits of the configuration (RTO,
@@ -145,8 +145,8 @@ the timer command queue is full, whether or not it arms a timer, so the stage
 enable never waits for the timer decision.
 
 An event leaves the last stage into a slot of its connection (64 slots, one
-event each), and the lowest connection with an event waiting moves it into the
-event queue whenever the queue has room. The last stage waits for an event only
+event each), and a round-robin arbiter over the connections with an event
+waiting moves one into the event queue whenever the queue has room. The last stage waits for an event only
 when its connection's slot is still taken. While erl takes no event, commands
 and the operations of other connections therefore go on, and the command queues
 keep taking firmware's and erl's commands. The events of one connection leave in

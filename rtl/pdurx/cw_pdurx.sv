@@ -93,26 +93,28 @@ module cw_pdurx
   assign firmware_take = conn_cmd.valid && conn_cmd.ready;
   assign erl_take = erl_cmd.valid && erl_cmd.ready;
 
-  // Queue stops, and hand the lowest pending one to the parse stage
+  // Queue stops, and hand pending ones to the parse stage in turn
   logic                 stop_pick_valid;
   conn_t                stop_pick;
+  logic [ConnCount-1:0] stop_pick_grant;
   logic [ConnCount-1:0] stop_pending_next;
 
-  always_comb begin
-    stop_pick_valid = 1'b0;
-    stop_pick = '0;
-    for (int conn = ConnCount - 1; conn >= 0; conn--) begin
-      if (stop_pending_q[conn]) begin
-        stop_pick_valid = 1'b1;
-        stop_pick = conn_t'(conn);
-      end
-    end
-  end
+  cw_arbiter #(
+      .Count(ConnCount)
+  ) u_stop_arbiter (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (stop_pending_q),
+      .advance    (!stop_valid_q),
+      .grant      (stop_pick_grant),
+      .grant_index(stop_pick),
+      .grant_valid(stop_pick_valid)
+  );
 
   always_comb begin
     stop_pending_next = stop_pending_q;
-    if (!stop_valid_q && stop_pick_valid) begin
-      stop_pending_next[stop_pick] = 1'b0;
+    if (!stop_valid_q) begin
+      stop_pending_next = stop_pending_next & ~stop_pick_grant;
     end
     if (firmware_take && firmware_stop) begin
       stop_pending_next[conn_cmd.data.conn] = 1'b1;

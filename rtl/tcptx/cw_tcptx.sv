@@ -372,27 +372,30 @@ module cw_tcptx
   conn_event_e          event_kind_q [ConnCount];
   logic                 event_pick_valid;
   conn_t                event_pick;
+  logic [ConnCount-1:0] event_pick_grant;
   conn_event_t          event_pick_data;
 
-  always_comb begin
-    event_pick_valid = 1'b0;
-    event_pick = '0;
-    for (int conn = ConnCount - 1; conn >= 0; conn--) begin
-      if (event_waiting_q[conn]) begin
-        event_pick_valid = 1'b1;
-        event_pick = conn_t'(conn);
-      end
-    end
-    event_pick_data.conn = event_pick;
-    event_pick_data.kind = event_kind_q[event_pick];
-  end
+  cw_arbiter #(
+      .Count(ConnCount)
+  ) u_event_arbiter (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (event_waiting_q),
+      .advance    (event_ready),
+      .grant      (event_pick_grant),
+      .grant_index(event_pick),
+      .grant_valid(event_pick_valid)
+  );
+
+  assign event_pick_data.conn = event_pick;
+  assign event_pick_data.kind = event_kind_q[event_pick];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       event_waiting_q <= '0;
     end else begin
-      if (event_pick_valid && event_ready) begin
-        event_waiting_q[event_pick] <= 1'b0;
+      if (event_ready) begin
+        event_waiting_q <= event_waiting_q & ~event_pick_grant;
       end
       if (event_push) begin
         event_waiting_q[event_in.conn] <= 1'b1;
