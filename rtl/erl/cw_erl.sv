@@ -31,6 +31,7 @@ module cw_erl
   localparam int unsigned InputDepth = 2;
   localparam int unsigned OutputDepth = 4;
   localparam int unsigned RejectHeaderDepth = 2;
+  localparam int unsigned EventDepth = 256;
   localparam int unsigned InputCountWidth = $clog2(InputDepth + 1);
   localparam int unsigned OutputCountWidth = $clog2(OutputDepth + 1);
 
@@ -425,6 +426,7 @@ module cw_erl
   logic                        outputs_ready;
   logic                        tx_work_ready;
   logic                        reject_header_ready;
+  logic                        reject_needed;
   logic                        reject_push;
   logic                        recover_ready;
   logic                        tcptx_cmd_ready;
@@ -459,8 +461,12 @@ module cw_erl
   assign axi_bypass = axi_valid && !event_ready;
   assign action_index = axi_bypass ? ($clog2(SourceCount))'(SOURCE_AXI_ERROR) : source_index;
 
-  assign outputs_ready = tx_work_ready && reject_header_ready && recover_ready &&
-      tcptx_cmd_ready && pdurx_cmd_ready && tcprx_cmd_ready && (event_ready || axi_bypass);
+  // Need room only in the queues the action pushes to
+  assign reject_needed = action.tx_work_valid && action.tx_work.kind == TXW_REJECT;
+  assign outputs_ready = (!action.tx_work_valid || tx_work_ready) &&
+      (!reject_needed || reject_header_ready) && (!action.recover_valid || recover_ready) &&
+      (!action.tcptx_cmd_valid || tcptx_cmd_ready) && (!action.pdurx_cmd_valid || pdurx_cmd_ready) &&
+      (!action.tcprx_cmd_valid || tcprx_cmd_ready) && (!action.event_valid || event_ready);
   assign act = cfg.init_done && (source_valid || axi_bypass) && outputs_ready && !action.hold;
   assign advance = act && !axi_bypass;
 
@@ -517,8 +523,9 @@ module cw_erl
   // --------------------------------------------------------------------------
   // Output queues
   // --------------------------------------------------------------------------
-  logic [5:0][OutputCountWidth-1:0] output_count;
+  logic [4:0][OutputCountWidth-1:0] output_count;
   logic [$clog2(RejectHeaderDepth+1)-1:0] reject_header_count;
+  logic [$clog2(EventDepth+1)-1:0] event_count;
 
   cw_fifo #(
       .Width($bits(tx_work_t)),
@@ -538,7 +545,7 @@ module cw_erl
   // Send the rejected header beside its Reject, because pdutx copies it into the status ring
   reject_header_t reject_header_data;
 
-  assign reject_push = act && action.tx_work_valid && action.tx_work.kind == TXW_REJECT;
+  assign reject_push = act && reject_needed;
   assign reject_header_data.conn = action.tx_work.conn;
   assign reject_header_data.bhs = error_head.bhs;
 
@@ -614,12 +621,15 @@ module cw_erl
       .pop_valid (tcprx_cmd.valid),
       .pop_ready (tcprx_cmd.ready),
       .pop_data  (tcprx_cmd.data),
-      .count     (output_count[5])
+      .count     (output_count[4])
   );
 
+  // Hold every event that the connections can queue before firmware has to pop, so no input
+  // waits for firmware's event queue
   cw_fifo #(
       .Width($bits(conn_event_t)),
-      .Depth(OutputDepth)
+      .Depth(EventDepth),
+      .Macro(1'b1)
   ) u_event (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -629,7 +639,7 @@ module cw_erl
       .pop_valid (event_out.valid),
       .pop_ready (event_out.ready),
       .pop_data  (event_out.data),
-      .count     (output_count[4])
+      .count     (event_count)
   );
 
   // --------------------------------------------------------------------------
@@ -649,7 +659,7 @@ module cw_erl
   assign task_tx.req_data = '0;
 
   assign busy = input_count != '0 || output_count != '0 || reject_header_count != '0 ||
-      stopping_q != '0 || session_busy ||
+      event_count != '0 || stopping_q != '0 || session_busy ||
       snack_busy || snack_ready_q || axi_valid;
 
   // Level 0 reads only the session table; the other ports and the settings serve later levels

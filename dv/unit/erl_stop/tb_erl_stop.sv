@@ -3,6 +3,10 @@
 module tb_erl_stop;
   import cw_pkg::*;
 
+  // Events the unit holds for firmware, and the longest an input may wait while they are held
+  localparam int unsigned EventDepth = 256;
+  localparam int unsigned TakeLimit = 16;
+
   logic   clk = 1'b0;
   logic   rst_n = 1'b0;
   longint cycle = 0;
@@ -150,8 +154,6 @@ module tb_erl_stop;
   assign task_tx.rsp_data = '0;
   assign rx_error.valid = 1'b0;
   assign rx_error.data = '0;
-  assign tcprx_event.valid = 1'b0;
-  assign tcprx_event.data = '0;
 
   // ------------------------------------------------------------------------
   // Outputs, recorded as they are taken
@@ -186,34 +188,83 @@ module tb_erl_stop;
   // ------------------------------------------------------------------------
   // Stimulus and checks
   // ------------------------------------------------------------------------
-  task automatic pulse_fw(recover_kind_e kind, int unsigned conn);
+  // Cycles an input may wait for its ready, 0 for no limit
+  int unsigned take_limit = 0;
+  int unsigned longest_wait = 0;
+
+  // Let two threads share an input
+  semaphore fw_lock = new(1);
+  semaphore stopped_lock = new(1);
+
+  task automatic count_wait(string port, int unsigned waited);
+    if (waited > longest_wait) longest_wait = waited;
+    if (take_limit != 0 && waited > take_limit) begin
+      $fatal(1, "tb_erl_stop: %s input not taken within %0d cycles", port, take_limit);
+    end
+  endtask
+
+  task automatic pulse_fw(recover_kind_e kind, int unsigned conn, int unsigned task_index = 0);
+    int unsigned waited = 0;
+    fw_lock.get(1);
     // offer the message between edges, and hold it until an edge takes it
     @(negedge clk);
-    fw_cmd.data = '{kind: kind, conn: conn_t'(conn), default: '0};
+    fw_cmd.data = '{kind: kind, conn: conn_t'(conn), task_index: task_t'(task_index), default: '0};
     fw_cmd.valid = 1'b1;
-    while (!fw_cmd.ready) @(negedge clk);
+    while (!fw_cmd.ready) begin
+      @(negedge clk);
+      waited++;
+      count_wait("fw_cmd", waited);
+    end
     @(negedge clk);
     fw_cmd.valid = 1'b0;
+    fw_lock.put(1);
   endtask
 
   task automatic pulse_stopped(int unsigned conn);
+    int unsigned waited = 0;
+    stopped_lock.get(1);
     // offer the message between edges, and hold it until an edge takes it
     @(negedge clk);
     pdurx_stopped.data = conn_t'(conn);
     pdurx_stopped.valid = 1'b1;
-    while (!pdurx_stopped.ready) @(negedge clk);
+    while (!pdurx_stopped.ready) begin
+      @(negedge clk);
+      waited++;
+      count_wait("pdurx_stopped", waited);
+    end
     @(negedge clk);
     pdurx_stopped.valid = 1'b0;
+    stopped_lock.put(1);
   endtask
 
   task automatic pulse_tcptx_event(conn_event_e kind, int unsigned conn);
+    int unsigned waited = 0;
     // offer the message between edges, and hold it until an edge takes it
     @(negedge clk);
     tcptx_event.data = '{conn: conn_t'(conn), kind: kind};
     tcptx_event.valid = 1'b1;
-    while (!tcptx_event.ready) @(negedge clk);
+    while (!tcptx_event.ready) begin
+      @(negedge clk);
+      waited++;
+      count_wait("tcptx_event", waited);
+    end
     @(negedge clk);
     tcptx_event.valid = 1'b0;
+  endtask
+
+  task automatic pulse_tcprx_event(conn_event_e kind, int unsigned conn);
+    int unsigned waited = 0;
+    // offer the message between edges, and hold it until an edge takes it
+    @(negedge clk);
+    tcprx_event.data = '{conn: conn_t'(conn), kind: kind};
+    tcprx_event.valid = 1'b1;
+    while (!tcprx_event.ready) begin
+      @(negedge clk);
+      waited++;
+      count_wait("tcprx_event", waited);
+    end
+    @(negedge clk);
+    tcprx_event.valid = 1'b0;
   endtask
 
   task automatic pulse_axi(int unsigned conn);
@@ -255,14 +306,19 @@ module tb_erl_stop;
 
   // Stop a connection on an AXI error while firmware leaves the event queue full
   task automatic run_full_events();
-    int unsigned fin_conns[5] = '{4, 5, 6, 4, 1};
+    int unsigned fin_conns[$];
+    int unsigned other_conns[3] = '{4, 5, 6};
 
     for (int unsigned conn = 1; conn <= 6; conn++) pulse_fw(RECOVER_CONN_OPEN, conn);
     repeat (20) @(posedge clk);
     clear_seen();
 
     // Fill the event queue and leave a FIN of connection 1 waiting at the input
-    $display("[%0d] firmware stops taking events, five FIN events arrive", cycle);
+    for (int unsigned index = 0; index < EventDepth; index++) begin
+      fin_conns.push_back(other_conns[index%3]);
+    end
+    fin_conns.push_back(1);
+    $display("[%0d] firmware stops taking events, %0d FIN events arrive", cycle, fin_conns.size());
     @(negedge clk);
     events_taken = 1'b0;
     foreach (fin_conns[index]) pulse_tcptx_event(EVT_PEER_FIN, fin_conns[index]);
@@ -287,9 +343,10 @@ module tb_erl_stop;
     $display("[%0d] firmware takes events again", cycle);
     @(negedge clk);
     events_taken = 1'b1;
-    repeat (40) @(posedge clk);
-    if (seen_events.size() != 6) begin
-      $fatal(1, "tb_erl_stop: %0d events after the queue drained, expected 6", seen_events.size());
+    repeat (EventDepth + 100) @(posedge clk);
+    if (seen_events.size() != fin_conns.size() + 1) begin
+      $fatal(1, "tb_erl_stop: %0d events after the queue drained, expected %0d", seen_events.size(),
+             fin_conns.size() + 1);
     end
     foreach (fin_conns[index]) begin
       if (seen_events[index].kind != EVT_PEER_FIN ||
@@ -298,8 +355,192 @@ module tb_erl_stop;
                index, seen_events[index].kind, seen_events[index].conn, fin_conns[index]);
       end
     end
-    seen_events = seen_events[5:$];
+    seen_events = seen_events[fin_conns.size():$];
     expect_event(EVT_DROPPED, 1);
+    clear_seen();
+  endtask
+
+  // Compare a recorded output with the expected one, entry by entry
+  task automatic compare_commands(string port, conn_cmd_t seen[$], conn_cmd_t expected[$]);
+    if (seen.size() != expected.size()) begin
+      $fatal(1, "tb_erl_stop: %s got %0d commands, expected %0d", port, seen.size(),
+             expected.size());
+    end
+    foreach (expected[index]) begin
+      if (seen[index] != expected[index]) begin
+        $fatal(1, "tb_erl_stop: %s command %0d is op %0d on connection %0d, expected op %0d on %0d",
+               port, index, seen[index].op, seen[index].conn, expected[index].op,
+               expected[index].conn);
+      end
+    end
+  endtask
+
+  // Let every connection queue its events before firmware pops any. With commands set, firmware
+  // stops a quarter of the connections itself and aborts and reassigns tasks meanwhile.
+  task automatic run_held_events(bit with_commands, int unsigned hold_cycles);
+    int unsigned order[$];
+    int unsigned event_conns[$];
+    int unsigned quiet_conns[$];
+    conn_event_t expected_events[$];
+    conn_cmd_t expected_tcptx[$];
+    conn_cmd_t expected_pdurx[$];
+    conn_cmd_t expected_tcprx[$];
+    recover_t expected_down[$];
+    recover_t expected_fw[$];
+    recover_t seen_down[$];
+    recover_t seen_fw[$];
+    int unsigned released;
+    int unsigned events_pushed;
+
+    for (int unsigned conn = 0; conn < ConnCount; conn++) begin
+      pulse_fw(RECOVER_CONN_OPEN, conn);
+      if (with_commands && conn % 4 == 3) quiet_conns.push_back(conn);
+      else event_conns.push_back(conn);
+    end
+    repeat (20) @(posedge clk);
+    clear_seen();
+    take_limit = TakeLimit;
+    longest_wait = 0;
+    @(negedge clk);
+    events_taken = 1'b0;
+    $display("[%0d] firmware stops taking events, %0d connections report and go down", cycle,
+             event_conns.size());
+
+    fork
+      // Report, drop and stop every connection, one step for every connection a round
+      begin
+        for (int unsigned round = 0; round < 6; round++) begin
+          order = event_conns;
+          order.shuffle();
+          foreach (order[index]) begin
+            int unsigned conn = order[index];
+            case (round)
+              // peer FIN, forwarded at once
+              0: begin
+                pulse_tcprx_event(EVT_PEER_FIN, conn);
+                expected_events.push_back('{conn: conn_t'(conn), kind: EVT_PEER_FIN});
+              end
+              // drop by firmware: RST, and both receive paths stop
+              1: begin
+                pulse_fw(RECOVER_CONN_DOWN, conn);
+                expected_tcptx.push_back('{op: CONN_DROP, conn: conn_t'(conn)});
+                expected_pdurx.push_back('{op: CONN_STOP, conn: conn_t'(conn)});
+                expected_tcprx.push_back('{op: CONN_STOP, conn: conn_t'(conn)});
+              end
+              // a peer RST and a retransmission limit during the stop are forwarded
+              2: begin
+                pulse_tcprx_event(EVT_PEER_RST, conn);
+                expected_events.push_back('{conn: conn_t'(conn), kind: EVT_PEER_RST});
+              end
+              3: begin
+                pulse_tcptx_event(EVT_RETX_LIMIT, conn);
+                expected_events.push_back('{conn: conn_t'(conn), kind: EVT_RETX_LIMIT});
+              end
+              // tcptx answers the drop, which erl swallows
+              4: pulse_tcptx_event(EVT_DROPPED, conn);
+              // pdurx has stopped: the tasks end, then the down event
+              default: begin
+                pulse_stopped(conn);
+                expected_down.push_back('{kind: RECOVER_CONN_DOWN, conn: conn_t'(conn),
+                                          default: '0});
+                expected_events.push_back('{conn: conn_t'(conn), kind: EVT_DROPPED});
+              end
+            endcase
+            // space the inputs so they are taken in the order sent
+            repeat (6) @(posedge clk);
+          end
+        end
+      end
+
+      // Stop the other connections by firmware and keep sending task commands
+      begin
+        if (with_commands) begin
+          foreach (quiet_conns[index]) begin
+            int unsigned conn = quiet_conns[index];
+            pulse_stopped(conn);
+            expected_down.push_back('{kind: RECOVER_CONN_DOWN, conn: conn_t'(conn), default: '0});
+            for (int unsigned step = 0; step < 8; step++) begin
+              recover_kind_e kind;
+              int unsigned task_index;
+              kind = step % 2 == 0 ? RECOVER_TASK_ABORT : RECOVER_REASSIGN;
+              task_index = $urandom_range(TaskCount - 1);
+              pulse_fw(kind, conn, task_index);
+              expected_fw.push_back('{kind: kind, conn: conn_t'(conn),
+                                      task_index: task_t'(task_index), default: '0});
+              repeat ($urandom_range(20)) @(posedge clk);
+            end
+          end
+        end
+      end
+    join
+
+    // Drops of connections that firmware stopped itself are reported at once
+    if (with_commands) begin
+      foreach (quiet_conns[index]) begin
+        pulse_fw(RECOVER_CONN_DOWN, quiet_conns[index]);
+        expected_events.push_back('{conn: conn_t'(quiet_conns[index]), kind: EVT_DROPPED});
+        repeat (3) @(posedge clk);
+      end
+    end
+    take_limit = 0;
+    $display("[%0d] every input taken, the longest wait was %0d cycles, %0d events queued", cycle,
+             longest_wait, expected_events.size());
+
+    // Hold the events, and check every command has gone out meanwhile
+    repeat (hold_cycles) @(posedge clk);
+    if (seen_events.size() != 0) $fatal(1, "tb_erl_stop: event taken while firmware held them");
+    if (!busy) $fatal(1, "tb_erl_stop: unit not busy while it holds events");
+    compare_commands("tcptx_cmd", seen_tcptx, expected_tcptx);
+    compare_commands("pdurx_cmd", seen_pdurx, expected_pdurx);
+    compare_commands("tcprx_cmd", seen_tcprx, expected_tcprx);
+    foreach (seen_recover[index]) begin
+      if (seen_recover[index].kind == RECOVER_CONN_DOWN) seen_down.push_back(seen_recover[index]);
+      else seen_fw.push_back(seen_recover[index]);
+    end
+    if (seen_down.size() != expected_down.size() || seen_fw.size() != expected_fw.size()) begin
+      $fatal(1, "tb_erl_stop: %0d connection downs and %0d task commands to task, expected %0d and %0d",
+             seen_down.size(), seen_fw.size(), expected_down.size(), expected_fw.size());
+    end
+    foreach (expected_fw[index]) begin
+      if (seen_fw[index] != expected_fw[index]) begin
+        $fatal(1, "tb_erl_stop: task command %0d is kind %0d for connection %0d, expected kind %0d for %0d",
+               index, seen_fw[index].kind, seen_fw[index].conn, expected_fw[index].kind,
+               expected_fw[index].conn);
+      end
+    end
+    expected_down.sort() with (item.conn);
+    seen_down.sort() with (item.conn);
+    foreach (expected_down[index]) begin
+      if (seen_down[index] != expected_down[index]) begin
+        $fatal(1, "tb_erl_stop: connection down %0d names connection %0d, expected %0d", index,
+               seen_down[index].conn, expected_down[index].conn);
+      end
+    end
+
+    // Take the events with random gaps and check each comes out once, in the order queued
+    $display("[%0d] firmware takes events again", cycle);
+    events_pushed = expected_events.size();
+    released = 0;
+    while (seen_events.size() < events_pushed && released < 40 * events_pushed) begin
+      @(negedge clk);
+      events_taken = $urandom_range(3) != 0;
+      released++;
+    end
+    @(negedge clk);
+    events_taken = 1'b1;
+    repeat (100) @(posedge clk);
+    if (seen_events.size() != events_pushed) begin
+      $fatal(1, "tb_erl_stop: %0d events came out, expected %0d", seen_events.size(),
+             events_pushed);
+    end
+    foreach (expected_events[index]) begin
+      if (seen_events[index] != expected_events[index]) begin
+        $fatal(1, "tb_erl_stop: event %0d is kind %0d on connection %0d, expected kind %0d on %0d",
+               index, seen_events[index].kind, seen_events[index].conn,
+               expected_events[index].kind, expected_events[index].conn);
+      end
+    end
+    $display("[%0d] %0d events came out in order", cycle, events_pushed);
     clear_seen();
   endtask
 
@@ -310,6 +551,8 @@ module tb_erl_stop;
     pdurx_stopped.data = '0;
     tcptx_event.valid = 1'b0;
     tcptx_event.data = '0;
+    tcprx_event.valid = 1'b0;
+    tcprx_event.data = '0;
     axi_error.valid = 1'b0;
     axi_error.data = '0;
     cfg_bus.cfg = '0;
@@ -318,6 +561,20 @@ module tb_erl_stop;
     rst_n <= 1'b1;
     cfg_bus.init_done <= 1'b1;
     repeat (5) @(posedge clk);
+
+    if ($test$plusargs("held_events")) begin
+      int unsigned hold_cycles;
+      int unsigned seed;
+      if (!$value$plusargs("hold=%d", hold_cycles)) hold_cycles = 20000;
+      if (!$value$plusargs("seed=%d", seed)) seed = 1;
+      void'($urandom(seed));
+      run_held_events($test$plusargs("commands"), hold_cycles);
+      repeat (20) @(posedge clk);
+      if (busy) $fatal(1, "tb_erl_stop: unit still busy at the end");
+      $display("tb_erl_stop: events held by firmware checked");
+      $display("TEST PASSED");
+      $finish;
+    end
 
     if ($test$plusargs("full_events")) begin
       run_full_events();
