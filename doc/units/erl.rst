@@ -18,13 +18,18 @@ two-entry ``cw_fifo``, so no ready depends on a valid. ``axi_error`` carries the
 A round-robin ``cw_arbiter`` picks one input head a cycle, together with the session abort sequencer
 and the lowest connection with an AXI error pending. ``cw_erl_decide`` turns the chosen head and
 the connection's state into one action, which pushes at most one entry into each of the six output
-queues (``tx_work``, ``recover``, ``tcptx_cmd``, ``pdurx_cmd``, ``tcprx_cmd``, ``event_out``, four
-entries each).
-An input is taken only when every output queue has room, so an action is never split. While the
-event queue is full, an AXI error is taken past the arbiter, because its stop queues no event and
-the connection must stop without waiting for firmware to pop. The arbiter keeps its grant in that
-cycle. A stop's ``pdurx_stopped`` input is not served while an event from tcprx or tcptx waits at its
-input, so the down event of a connection follows every event queued before it.
+queues (``tx_work``, ``recover``, ``tcptx_cmd``, ``pdurx_cmd``, ``tcprx_cmd``, four entries each, and
+``event_out``, 256 entries, see Event queue). A Reject also pushes its header into ``reject_header``
+(two entries).
+An input is taken only when every queue that its action pushes to has room, so an action is never
+split and never waits for a queue it does not use. While the event queue is full, an AXI error is
+taken past the arbiter, because its stop queues no event and the connection must stop without waiting
+for firmware to pop. The arbiter keeps its grant in that cycle. A stop's ``pdurx_stopped`` input is
+not served while an event from tcprx or tcptx waits at its input, so the down event of a connection
+follows every event queued before it.
+
+erl reports ``busy`` while any of its queues holds an entry, the event queue included, so its clock
+runs while events wait for firmware and the queue can fill its output stage from the RAM.
 
 The unit keeps three bits of state per connection:
 
@@ -253,6 +258,46 @@ data (GOOD without sense). Its residual is worked out from the CDB length and th
 writes neither ``task_tx`` nor the status ring. A skipped PDU costs one pass through the pdutx
 pipeline. A SNACK that names DataSNs the task never sent is answered by nothing.
 
+Event queue
+^^^^^^^^^^^
+
+Events leave erl through a 256-entry ``cw_fifo`` kept in a RAM macro and enter the 16-entry event
+queue of ``cw_fw``. They leave in the order in which erl took their inputs. The queue is deep enough
+that, while you follow the procedures of the interface document, no input of erl waits for you to pop
+events, and neither do the units that feed erl.
+
+One use of a connection, from its ``CONN_OPEN`` until its down event is popped, puts at most four
+events into the queue:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Events
+   * - tcprx
+     - one ``EVT_PEER_FIN``, because the FIN moves RCV.NXT past itself, and one ``EVT_PEER_RST``,
+       because the RST takes the connection down in tcprx
+   * - tcptx
+     - one of ``EVT_CLOSED``, ``EVT_RETX_LIMIT``, ``EVT_KEEPALIVE`` and ``EVT_DROPPED``, because each
+       ends the connection's TCP state. The ``EVT_DROPPED`` that answers a ``CONN_DROP`` of erl is
+       swallowed (see Actions)
+   * - erl
+     - the down event of its stop. erl stops only a connection that is not down, and the connection
+       stays down until it is opened again, so one use has one stop
+
+A down event that starts a stop becomes the stop's cause and is not forwarded as well. Because a
+connection is not reopened before its down event has been popped (interface document, section
+Connection events and drops), 64 connections hold at most 64 x 4 = 256 events, and 16 of them can
+already have moved on to the queue of ``cw_fw``. The bound also holds for a use that ends with a close
+and no down event, which queues at most ``EVT_PEER_FIN`` and ``EVT_CLOSED``, provided that you pop those
+before you open the connection again.
+
+Firmware commands on a connection that is already down add events outside this bound. ``RegErlCmd``
+kind 1, and kind 5 for each connection of the session, report ``EVT_DROPPED`` at once on a connection
+that is down and not stopping. Only when these fill all 256 entries does erl wait: the input whose
+action queues an event waits for you to pop, and the inputs behind it wait with it, except an AXI
+error, which is taken past the arbiter as described under Structure.
+
 Ordering and hazards
 ^^^^^^^^^^^^^^^^^^^^
 
@@ -331,10 +376,24 @@ tcprx, and must report nothing for 200 cycles after ``pdurx_stopped`` until tcpt
 ``EVT_DROPPED``, and then exactly one ``EVT_DROPPED``; a retransmission limit of tcptx must stop pdurx
 and tcprx, send tcptx nothing and report ``EVT_RETX_LIMIT``. Each stop must also send one
 ``RECOVER_CONN_DOWN`` to task, and the unit must end idle. Run ``full_events`` holds
-``event_out.ready`` low, fills the event queue with four FIN events and leaves a fifth, of connection
-1, at the input. An AXI error on connection 1 must then send ``CONN_STOP`` to tcptx, pdurx and tcprx
-within 20 cycles, and once the queue drains the five FIN events must come in order, followed by
-``EVT_DROPPED`` of connection 1.
+``event_out.ready`` low, fills the event queue with 256 FIN events of connections 4 to 6 and leaves
+one more, of connection 1, at the input. An AXI error on connection 1 must then send ``CONN_STOP`` to
+tcptx, pdurx and tcprx within 20 cycles, and once the queue drains the 257 FIN events must come in
+order, followed by ``EVT_DROPPED`` of connection 1.
+
+The runs ``held_events``, ``held_commands`` and ``held_commands_4`` (plusarg ``+held_events``) hold
+``event_out.ready`` low while all 64 connections are opened and then, in six rounds that each visit
+the connections in a random order, report a peer FIN from tcprx, are dropped by firmware, report a peer
+RST from tcprx and a retransmission limit from tcptx, get tcptx's answer to the drop and report
+``pdurx_stopped``. Each connection so queues the four events of the bound above, 256 in all. With
+``+commands`` every fourth connection is instead stopped by firmware through ``pdurx_stopped`` and
+gets eight task aborts and reassignments, offered alongside the rounds, and then a drop
+(``RECOVER_CONN_DOWN``) that reports ``EVT_DROPPED`` at once, 208 events in all. Every input must be
+taken within 16 cycles of being offered. After the rounds the events are held for ``+hold=`` cycles
+(default 20,000), during which no event may come out, the unit must stay busy and the commands to
+tcptx, pdurx and tcprx and the messages to task must all have come out. The events are then taken with
+random gaps and must match, one for one and in order, the list that the testbench builds from the
+rules in Actions as it offers the inputs.
 
 The SNACK test does not cover pdutx's part (the status ring read and write and the StatSN check of the
 entry), nor the Data and R2T SNACK, which task answers. The top-level test ``erl`` covers
