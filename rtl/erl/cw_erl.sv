@@ -465,7 +465,8 @@ module cw_erl
   assign reject_needed = action.tx_work_valid && action.tx_work.kind == TXW_REJECT;
   assign outputs_ready = (!action.tx_work_valid || tx_work_ready) &&
       (!reject_needed || reject_header_ready) && (!action.recover_valid || recover_ready) &&
-      (!action.tcptx_cmd_valid || tcptx_cmd_ready) && (!action.pdurx_cmd_valid || pdurx_cmd_ready) &&
+      (!action.tcptx_cmd_valid || tcptx_cmd_ready) &&
+      (!action.pdurx_cmd_valid || pdurx_cmd_ready) &&
       (!action.tcprx_cmd_valid || tcprx_cmd_ready) && (!action.event_valid || event_ready);
   assign act = cfg.init_done && (source_valid || axi_bypass) && outputs_ready && !action.hold;
   assign advance = act && !axi_bypass;

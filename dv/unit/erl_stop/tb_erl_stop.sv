@@ -498,12 +498,12 @@ module tb_erl_stop;
       else seen_fw.push_back(seen_recover[index]);
     end
     if (seen_down.size() != expected_down.size() || seen_fw.size() != expected_fw.size()) begin
-      $fatal(1, "tb_erl_stop: %0d connection downs and %0d task commands to task, expected %0d and %0d",
+      $fatal(1, "tb_erl_stop: %0d downs and %0d task commands to task, expected %0d and %0d",
              seen_down.size(), seen_fw.size(), expected_down.size(), expected_fw.size());
     end
     foreach (expected_fw[index]) begin
       if (seen_fw[index] != expected_fw[index]) begin
-        $fatal(1, "tb_erl_stop: task command %0d is kind %0d for connection %0d, expected kind %0d for %0d",
+        $fatal(1, "tb_erl_stop: task command %0d is kind %0d for %0d, expected kind %0d for %0d",
                index, seen_fw[index].kind, seen_fw[index].conn, expected_fw[index].kind,
                expected_fw[index].conn);
       end
