@@ -188,7 +188,10 @@ for a login, its session are used. A ``pdu_end`` commits or releases a provision
 the entry's connection matches.
 
 Firmware commands and non-SCSI requests go to ``fw_request`` in CmdSN order, with the header
-record and the start of the task buffer as addresses. A NOP-Out ping that holds an entry (a
+record and the start of the task buffer as addresses. The ``fw_request`` queue is a RAM with room for
+one request for every task entry and one login for every connection, plus the three that the engine
+may still push, so while each initiator waits for a Login Response before its next Login Request the
+engine never waits for firmware to pop the exception queue. A NOP-Out ping that holds an entry (a
 non-immediate ping, or an immediate one with more than 16 KiB of data) becomes
 ``TXW_NOP_REPLY`` with its data from the start of the task buffer. A NOP-Out with ITT 0xffffffff only advances the window.
 Firmware ends a SCSI command with ``fw_completion``, which sends its Data-In or status like

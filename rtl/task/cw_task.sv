@@ -33,6 +33,7 @@ module cw_task
 
   localparam int unsigned SubmitDepth = TaskCount;
   localparam int unsigned SubmitCountWidth = $clog2(SubmitDepth + 1);
+  localparam int unsigned FwRequestDepth = TaskCount + ConnCount + 3;
 
   typedef logic [SubmitCountWidth-1:0] submit_count_t;
 
@@ -662,10 +663,13 @@ module cw_task
       .busy         (nop_busy)
   );
 
+  // Hold a request for every task entry and every connection's login slot, so the engine never
+  // waits for firmware to pop the exception queue
   cw_task_gate #(
       .Width  ($bits(fw_request_t)),
-      .Depth  (5),
-      .Reserve(3)
+      .Depth  (FwRequestDepth),
+      .Reserve(3),
+      .Macro  (1'b1)
   ) u_fw_request (
       .clk          (clk),
       .rst_n        (rst_n),

@@ -4,7 +4,9 @@ module cw_task_gate #(
     parameter int Width = 32,
     parameter int Depth = 4,
     // Entries that may still be pushed after space was seen
-    parameter int Reserve = 2
+    parameter int Reserve = 2,
+    // Keep the entries in a RAM macro although they are below the flop limit
+    parameter bit Macro = 1'b0
 ) (
     input  logic             clk,
     input  logic             rst_n,
@@ -37,7 +39,8 @@ module cw_task_gate #(
 
   cw_fifo #(
       .Width(Width + 16),
-      .Depth(Depth)
+      .Depth(Depth),
+      .Macro(Macro)
   ) u_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
