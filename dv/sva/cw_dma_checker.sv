@@ -422,6 +422,7 @@ bind cw_dma cw_dma_checker u_cw_dma_checker (
     .wr_done_valid(wr_done_valid),
     .wr_done(wr_done),
     .output_room({
+      !g_read[4].u_client.pending_q || g_read[4].u_client.output_push_ready,
       !g_read[3].u_client.pending_q || g_read[3].u_client.output_push_ready,
       !g_read[2].u_client.pending_q || g_read[2].u_client.output_push_ready,
       !g_read[1].u_client.pending_q || g_read[1].u_client.output_push_ready,

@@ -3,29 +3,32 @@
 module cw_dma_read_client_checker
   import cw_pkg::*;
   import cw_dma_pkg::*;
-(
-    input logic                               clk,
-    input logic                               rst_n,
-    input logic                               rsp_valid,
-    input logic                               rsp_ready,
-    input dma_read_data_t                     rsp,
-    input logic                               ar_valid,
-    input logic                               ar_retry,
-    input dma_burst_t                         ar_burst,
-    input logic           [ReadSlotWidth-1:0] ar_slot,
-    input logic                               ar_take,
-    input logic                               r_valid,
-    input logic           [ReadSlotWidth-1:0] r_slot,
-    input axi_data_t                          r_data,
-    input logic           [              1:0] r_resp,
-    input logic                               r_last,
-    input logic                               r_finished,
-    input logic                               busy
+#(
+    parameter  int unsigned Slots     = ReadSlots,
+    localparam int unsigned SlotWidth = $clog2(Slots)
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           rsp_valid,
+    input logic                           rsp_ready,
+    input dma_read_data_t                 rsp,
+    input logic                           ar_valid,
+    input logic                           ar_retry,
+    input dma_burst_t                     ar_burst,
+    input logic           [SlotWidth-1:0] ar_slot,
+    input logic                           ar_take,
+    input logic                           r_valid,
+    input logic           [SlotWidth-1:0] r_slot,
+    input axi_data_t                      r_data,
+    input logic           [          1:0] r_resp,
+    input logic                           r_last,
+    input logic                           r_finished,
+    input logic                           busy
 );
 
   localparam int BeatCount = 1 << BurstLenWidth;
   // Round the queue up to a power of two, so its pointers wrap with it
-  localparam int QueueDepth = 1 << $clog2(2 * (ReadSlots + ReadOutputDepth));
+  localparam int QueueDepth = 1 << $clog2(2 * (Slots + ReadOutputDepth));
   localparam int QueueWidth = $clog2(QueueDepth);
 
   typedef struct packed {
@@ -41,13 +44,13 @@ module cw_dma_read_client_checker
   logic                                        popped;
   logic                                        burst_done;
 
-  logic       [ ReadSlots-1:0]                 open_q;
-  logic       [ ReadSlots-1:0]                 retry_wait_q;
-  logic       [ ReadSlots-1:0]                 retried_q;
-  logic       [ ReadSlots-1:0]                 failed_q;
-  logic       [ ReadSlots-1:0]                 held_q;
-  burst_len_t [ ReadSlots-1:0]                 received_q;
-  logic       [ ReadSlots-1:0][QueueWidth-1:0] entry_q;
+  logic       [     Slots-1:0]                 open_q;
+  logic       [     Slots-1:0]                 retry_wait_q;
+  logic       [     Slots-1:0]                 retried_q;
+  logic       [     Slots-1:0]                 failed_q;
+  logic       [     Slots-1:0]                 held_q;
+  burst_len_t [     Slots-1:0]                 received_q;
+  logic       [     Slots-1:0][QueueWidth-1:0] entry_q;
 
   expected_t  [QueueDepth-1:0]                 queue_q;
   axi_data_t                                   data_q        [QueueDepth][BeatCount];
@@ -158,4 +161,6 @@ module cw_dma_read_client_checker
 
 endmodule
 
-bind cw_dma_read_client cw_dma_read_client_checker u_cw_dma_read_client_checker (.*);
+bind cw_dma_read_client cw_dma_read_client_checker #(
+    .Slots(Slots)
+) u_cw_dma_read_client_checker (.*);

@@ -14,6 +14,7 @@ module cw_dma
            cw_dma_rd_if.dma                   rd_tcprx,
            cw_dma_rd_if.dma                   rd_task,
            cw_dma_rd_if.dma                   rd_pdutx,
+           cw_dma_rd_if.dma                   rd_fw,
            cw_dma_wr_if.dma                   wr_pdurx,
            cw_dma_wr_if.dma                   wr_tcprx,
            cw_dma_wr_if.dma                   wr_tcptx,
@@ -84,7 +85,7 @@ module cw_dma
   logic            [       DmaReadClients-1:0]                     ar_candidate;
   logic            [       DmaReadClients-1:0]                     ar_retry;
   dma_burst_t      [       DmaReadClients-1:0]                     ar_burst;
-  logic            [       DmaReadClients-1:0][ ReadSlotWidth-1:0] ar_slot;
+  axi_id_t         [       DmaReadClients-1:0]                     ar_id;
   logic            [       DmaReadClients-1:0]                     ar_request;
   logic            [       DmaReadClients-1:0]                     ar_grant;
   logic            [ ReadClientIndexWidth-1:0]                     ar_grant_index;
@@ -168,6 +169,13 @@ module cw_dma
   assign rd_pdutx.rsp_valid = rd_rsp_valid[ReadClientIndexWidth'(DMA_RD_PDUTX)];
   assign rd_pdutx.rsp = rd_rsp[ReadClientIndexWidth'(DMA_RD_PDUTX)];
 
+  assign rd_req_valid[ReadClientIndexWidth'(DMA_RD_FW)] = rd_fw.req_valid;
+  assign rd_req[ReadClientIndexWidth'(DMA_RD_FW)] = rd_fw.req;
+  assign rd_rsp_ready[ReadClientIndexWidth'(DMA_RD_FW)] = rd_fw.rsp_ready;
+  assign rd_fw.req_ready = rd_req_ready[ReadClientIndexWidth'(DMA_RD_FW)];
+  assign rd_fw.rsp_valid = rd_rsp_valid[ReadClientIndexWidth'(DMA_RD_FW)];
+  assign rd_fw.rsp = rd_rsp[ReadClientIndexWidth'(DMA_RD_FW)];
+
   assign wr_req_valid[WriteClientIndexWidth'(DMA_WR_PDURX)] = wr_pdurx.req_valid;
   assign wr_req[WriteClientIndexWidth'(DMA_WR_PDURX)] = wr_pdurx.req;
   assign wr_data_valid[WriteClientIndexWidth'(DMA_WR_PDURX)] = wr_pdurx.data_valid;
@@ -222,12 +230,21 @@ module cw_dma
   assign wr_fw.done_valid = wr_done_valid[WriteClientIndexWidth'(DMA_WR_FW)];
   assign wr_fw.done = wr_done[WriteClientIndexWidth'(DMA_WR_FW)];
 
-  // Read clients, IDs {client, slot}
+  // Read clients, each owning an aligned block of IDs
   for (genvar client = 0; client < DmaReadClients; client++) begin : g_read
-    assign r_valid[client] = m_axi_rvalid &&
-        m_axi_rid[AxiIdWidth-1:ReadSlotWidth] == ReadClientWidth'(unsigned'(client));
+    localparam int unsigned Slots = read_slots(client);
+    localparam int unsigned SlotWidth = $clog2(Slots);
+    localparam int unsigned IdBase = read_id_base(client);
 
-    cw_dma_read_client u_client (
+    logic [SlotWidth-1:0] slot;
+
+    assign r_valid[client] = m_axi_rvalid &&
+        m_axi_rid[AxiIdWidth-1:SlotWidth] == (AxiIdWidth - SlotWidth)'(IdBase >> SlotWidth);
+    assign ar_id[client] = axi_id_t'(IdBase) | axi_id_t'(slot);
+
+    cw_dma_read_client #(
+        .Slots(Slots)
+    ) u_client (
         .clk         (clk),
         .rst_n       (rst_n),
         .accept      (accept),
@@ -240,10 +257,10 @@ module cw_dma
         .ar_valid    (ar_candidate[client]),
         .ar_retry    (ar_retry[client]),
         .ar_burst    (ar_burst[client]),
-        .ar_slot     (ar_slot[client]),
+        .ar_slot     (slot),
         .ar_take     (ar_load && ar_grant[client]),
         .r_valid     (r_valid[client]),
-        .r_slot      (m_axi_rid[ReadSlotWidth-1:0]),
+        .r_slot      (m_axi_rid[SlotWidth-1:0]),
         .r_data      (m_axi_rdata),
         .r_resp      (m_axi_rresp),
         .r_last      (m_axi_rlast),
@@ -331,7 +348,7 @@ module cw_dma
 
   always_ff @(posedge clk) begin
     if (ar_load) begin
-      m_axi_arid   <= {ReadClientWidth'(ar_grant_index), ar_slot[ar_grant_index]};
+      m_axi_arid   <= ar_id[ar_grant_index];
       m_axi_araddr <= ar_burst[ar_grant_index].addr;
       m_axi_arlen  <= AxiLenWidth'(ar_burst[ar_grant_index].len);
     end

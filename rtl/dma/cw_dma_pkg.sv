@@ -5,8 +5,12 @@ package cw_dma_pkg;
 
   // Each outstanding burst has its own ID, so a response selects its slot directly
   localparam int unsigned ReadSlots = 8;
-  localparam int unsigned ReadSlotWidth = $clog2(ReadSlots);
-  localparam int unsigned ReadClientWidth = AxiIdWidth - ReadSlotWidth;
+
+  // tcprx keeps at most four 256-byte pieces in flight and fw one 48-byte header, which can cross a
+  // 4 KiB page. They share the eight read IDs of one client: tcprx 8-11, fw 12-13.
+  localparam int unsigned TcprxReadSlots = 4;
+  localparam int unsigned FwReadSlots = 2;
+  localparam int unsigned FwReadIdBase = 12;
   localparam int unsigned WriteSlots = 4;
   localparam int unsigned WriteSlotWidth = $clog2(WriteSlots);
   localparam int unsigned WriteClientWidth = AxiIdWidth - WriteSlotWidth;
@@ -18,11 +22,23 @@ package cw_dma_pkg;
   // A request of 65535 bytes at byte 15 of a beat spans 4097 beats
   localparam int unsigned RequestBeatWidth = 13;
 
-  localparam int unsigned ReadBufferDepth = ReadSlots * AxiMaxBeats;
   localparam int unsigned WriteBufferDepth = 2 * AxiMaxBeats;
   localparam int unsigned ReadOutputDepth = 4;
 
   typedef logic [BurstLenWidth-1:0] burst_len_t;
+
+  // Read slots and first AXI ID of each read client
+  function automatic int unsigned read_slots(int unsigned client);
+    case (client)
+      unsigned'(int'(DMA_RD_TCPRX)): return TcprxReadSlots;
+      unsigned'(int'(DMA_RD_FW)): return FwReadSlots;
+      default: return ReadSlots;
+    endcase
+  endfunction
+
+  function automatic int unsigned read_id_base(int unsigned client);
+    return client == unsigned'(int'(DMA_RD_FW)) ? FwReadIdBase : client * ReadSlots;
+  endfunction
 
   // One AXI burst cut from a client request
   typedef struct packed {

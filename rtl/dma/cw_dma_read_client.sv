@@ -3,34 +3,38 @@
 module cw_dma_read_client
   import cw_pkg::*;
   import cw_dma_pkg::*;
-(
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  logic                               accept,
-    input  logic                               req_valid,
-    output logic                               req_ready,
-    input  dma_req_t                           req,
-    output logic                               rsp_valid,
-    input  logic                               rsp_ready,
-    output dma_read_data_t                     rsp,
-    output logic                               ar_valid,
-    output logic                               ar_retry,
-    output dma_burst_t                         ar_burst,
-    output logic           [ReadSlotWidth-1:0] ar_slot,
-    input  logic                               ar_take,
-    input  logic                               r_valid,
-    input  logic           [ReadSlotWidth-1:0] r_slot,
-    input  axi_data_t                          r_data,
-    input  logic           [              1:0] r_resp,
-    input  logic                               r_last,
-    output logic                               r_finished,
-    output logic                               report_valid,
-    output dma_error_t                         report,
-    input  logic                               report_take,
-    output logic                               busy
+#(
+    parameter  int unsigned Slots     = ReadSlots,
+    localparam int unsigned SlotWidth = $clog2(Slots)
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           accept,
+    input  logic                           req_valid,
+    output logic                           req_ready,
+    input  dma_req_t                       req,
+    output logic                           rsp_valid,
+    input  logic                           rsp_ready,
+    output dma_read_data_t                 rsp,
+    output logic                           ar_valid,
+    output logic                           ar_retry,
+    output dma_burst_t                     ar_burst,
+    output logic           [SlotWidth-1:0] ar_slot,
+    input  logic                           ar_take,
+    input  logic                           r_valid,
+    input  logic           [SlotWidth-1:0] r_slot,
+    input  axi_data_t                      r_data,
+    input  logic           [          1:0] r_resp,
+    input  logic                           r_last,
+    output logic                           r_finished,
+    output logic                           report_valid,
+    output dma_error_t                     report,
+    input  logic                           report_take,
+    output logic                           busy
 );
 
   localparam int unsigned OutputCountWidth = $clog2(ReadOutputDepth + 1);
+  localparam int unsigned BufferDepth = Slots * (1 << BurstLenWidth);
 
   logic                                                   split_valid;
   dma_burst_t                                             split_burst;
@@ -38,28 +42,28 @@ module cw_dma_read_client
   logic                                                   split_busy;
 
   // Slot state, one slot per ID of this client
-  logic           [       ReadSlots-1:0]                  slot_busy_q;
-  dma_burst_t     [       ReadSlots-1:0]                  slot_burst_q;
-  logic           [       ReadSlots-1:0][BurstLenWidth:0] slot_received_q;
-  logic           [       ReadSlots-1:0]                  slot_final_q;
-  logic           [       ReadSlots-1:0]                  slot_error_q;
-  logic           [       ReadSlots-1:0]                  slot_retried_q;
-  logic           [       ReadSlots-1:0]                  slot_retry_q;
-  logic           [       ReadSlots-1:0]                  slot_delivered_q;
-  logic           [       ReadSlots-1:0]                  slot_report_q;
-  logic           [   ReadSlotWidth-1:0]                  allocate_q;
+  logic           [           Slots-1:0]                  slot_busy_q;
+  dma_burst_t     [           Slots-1:0]                  slot_burst_q;
+  logic           [           Slots-1:0][BurstLenWidth:0] slot_received_q;
+  logic           [           Slots-1:0]                  slot_final_q;
+  logic           [           Slots-1:0]                  slot_error_q;
+  logic           [           Slots-1:0]                  slot_retried_q;
+  logic           [           Slots-1:0]                  slot_retry_q;
+  logic           [           Slots-1:0]                  slot_delivered_q;
+  logic           [           Slots-1:0]                  slot_report_q;
+  logic           [       SlotWidth-1:0]                  allocate_q;
 
   logic                                                   retry_any;
-  logic           [   ReadSlotWidth-1:0]                  retry_slot;
+  logic           [       SlotWidth-1:0]                  retry_slot;
   logic                                                   report_any;
-  logic           [   ReadSlotWidth-1:0]                  report_slot;
+  logic           [       SlotWidth-1:0]                  report_slot;
 
   logic                                                   beat_error;
   logic                                                   burst_error;
   logic                                                   retry_now;
   logic           [   BurstLenWidth-1:0]                  beat_index;
 
-  logic           [   ReadSlotWidth-1:0]                  head_q;
+  logic           [       SlotWidth-1:0]                  head_q;
   logic           [   BurstLenWidth-1:0]                  out_beat_q;
   burst_len_t                                             head_len;
   logic                                                   head_last;
@@ -97,14 +101,14 @@ module cw_dma_read_client
     retry_slot  = '0;
     report_any  = 1'b0;
     report_slot = '0;
-    for (int unsigned slot = 0; slot < ReadSlots; slot++) begin
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
       if (slot_retry_q[slot] && !retry_any) begin
         retry_any  = 1'b1;
-        retry_slot = ReadSlotWidth'(slot);
+        retry_slot = SlotWidth'(slot);
       end
       if (slot_report_q[slot] && !report_any) begin
         report_any  = 1'b1;
-        report_slot = ReadSlotWidth'(slot);
+        report_slot = SlotWidth'(slot);
       end
     end
   end
@@ -190,7 +194,7 @@ module cw_dma_read_client
       end
 
       // Free a slot once its beats and its report have left
-      for (int unsigned slot = 0; slot < ReadSlots; slot++) begin
+      for (int unsigned slot = 0; slot < Slots; slot++) begin
         if (slot_delivered_q[slot] && !slot_report_q[slot]) begin
           slot_busy_q[slot] <= 1'b0;
           slot_delivered_q[slot] <= 1'b0;
@@ -227,7 +231,7 @@ module cw_dma_read_client
 
   // Hold the beats of every slot
   cw_sram_1r1w #(
-      .Depth(ReadBufferDepth),
+      .Depth(BufferDepth),
       .Width($bits(read_beat_t))
   ) u_buffer (
       .clk          (clk),

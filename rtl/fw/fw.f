@@ -5,5 +5,4 @@ rtl/fw/cw_fw_rxring.sv
 rtl/fw/cw_fw_irq.sv
 rtl/fw/cw_fw_stats.sv
 rtl/fw/cw_fw_fetch.sv
-rtl/fw/cw_fw_read_share.sv
 rtl/fw/cw_fw.sv

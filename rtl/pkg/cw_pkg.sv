@@ -1139,9 +1139,10 @@ package cw_pkg;
     DMA_RD_TCPTX = 3'd0,
     DMA_RD_TCPRX = 3'd1,
     DMA_RD_TASK  = 3'd2,
-    DMA_RD_PDUTX = 3'd3
+    DMA_RD_PDUTX = 3'd3,
+    DMA_RD_FW    = 3'd4
   } dma_read_client_e;
-  localparam int unsigned DmaReadClients = 4;
+  localparam int unsigned DmaReadClients = 5;
 
   typedef enum logic [2:0] {
     DMA_WR_PDURX = 3'd0,

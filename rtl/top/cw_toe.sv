@@ -641,10 +641,6 @@ module cw_toe
       .clk  (clk),
       .rst_n(rst_n)
   );
-  cw_dma_rd_if dma_rd_shared (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
   cw_dma_rd_if dma_rd_task (
       .clk  (clk),
       .rst_n(rst_n)
@@ -717,11 +713,10 @@ module cw_toe
   logic [UnitCount-1:0] unit_wake;
   logic [UnitCount-1:0] unit_enable;
   logic [UnitCount-1:0] unit_clk;
-  logic                 read_share_busy;
 
   // Requests into ctx and dma, gathered for their wake terms
   logic [         25:0] ctx_request_valid;
-  logic [         11:0] dma_request_valid;
+  logic [         12:0] dma_request_valid;
 
   // Wake each unit on any valid at its inputs, so a first transfer is never lost
   assign unit_wake[UNIT_RXPARSE] = s_axis_rx_tvalid | ctab_cmd.valid | fs_read_req.valid |
@@ -751,7 +746,7 @@ module cw_toe
       tcptx_event.valid | pdurx_stopped.valid | pdu_tx_erl.rsp_valid | sess_cfg_erl.rsp_valid |
       sess_seq_erl.rsp_valid | task_cmd_erl.rsp_valid | task_tx_erl.rsp_valid |
       dma_error_erl.valid;
-  assign unit_wake[UNIT_DMA] = (|dma_request_valid) | m_axi_bvalid | m_axi_rvalid | read_share_busy;
+  assign unit_wake[UNIT_DMA] = (|dma_request_valid) | m_axi_bvalid | m_axi_rvalid;
   assign unit_wake[UNIT_FW] = psel | ctab_rsp.valid | fw_frame.valid | rxparse_drop.valid |
       tcprx_drop.valid | erl_event.valid | dma_error.valid | fw_request.valid | fw_header.valid |
       ctx_access_rsp.valid | dma_wr_fw.done_valid | dma_rd_fw.rsp_valid | (|activity.data);
@@ -787,9 +782,10 @@ module cw_toe
 
   assign dma_request_valid = {
     dma_rd_tcptx.req_valid,
-    dma_rd_shared.req_valid,
+    dma_rd_tcprx.req_valid,
     dma_rd_task.req_valid,
     dma_rd_pdutx.req_valid,
+    dma_rd_fw.req_valid,
     dma_wr_pdurx.req_valid,
     dma_wr_tcprx.req_valid,
     dma_wr_tcptx.req_valid,
@@ -1069,9 +1065,10 @@ module cw_toe
       .idle         (dma_idle),
       .error_out    (dma_error),
       .rd_tcptx     (dma_rd_tcptx),
-      .rd_tcprx     (dma_rd_shared),
+      .rd_tcprx     (dma_rd_tcprx),
       .rd_task      (dma_rd_task),
       .rd_pdutx     (dma_rd_pdutx),
+      .rd_fw        (dma_rd_fw),
       .wr_pdurx     (dma_wr_pdurx),
       .wr_tcprx     (dma_wr_tcprx),
       .wr_tcptx     (dma_wr_tcptx),
@@ -1155,16 +1152,6 @@ module cw_toe
       .ctx_access_rsp(ctx_access_rsp),
       .dma_wr        (dma_wr_fw),
       .dma_rd        (dma_rd_fw)
-  );
-
-  // fw reads request headers through the tcprx read client of dma
-  cw_fw_read_share u_read_share (
-      .clk   (unit_clk[UNIT_DMA]),
-      .rst_n (rst_n),
-      .first (dma_rd_tcprx),
-      .second(dma_rd_fw),
-      .merged(dma_rd_shared),
-      .busy  (read_share_busy)
   );
 
 endmodule
