@@ -470,8 +470,10 @@ Registers and power
 ~~~~~~~~~~~~~~~~~~~
 
 - A firmware PDU counts as sent when its slot is committed to the transmit ring, not when it leaves the MAC.
-- The header fetch of exception records shares tcprx's DMA read client and takes priority on it, which limits
-  tcprx to 8 outstanding reads. Records do not carry the header record address.
+- Records do not carry the header record address.
+- tcprx has four dma read slots, which cover the four pieces in flight of its drain only while the
+  reassembly base is 256-byte aligned. With another base a piece can take two bursts, so fewer pieces are
+  in flight. The interface document does not require the alignment.
 - The interrupt moderation fields are 8 bits, so at most 255 events or 255 us.
 - fw's own gate status cannot be judged from ``RegPowerStatus``, because the APB access opens fw's gate.
 

@@ -1,7 +1,7 @@
 DMA engine (cw_dma)
 ~~~~~~~~~~~~~~~~~~~
 
-``cw_dma`` is the block's only AXI4 master. It serves four read clients and six write clients. Each client
+``cw_dma`` is the block's only AXI4 master. It serves five read clients and six write clients. Each client
 request is cut into INCR bursts of 16-byte beats, the bursts of all clients are arbitrated round robin onto
 the AR and AW channels, and the responses are sorted back to their clients by AXI ID. Read data returns to
 each client in request order, and each write request is completed with one ``done`` after all of its B
@@ -18,19 +18,19 @@ responses.
    * - ``cw_dma_splitter``
      - two-entry request queue and the burst cutter, one per client
    * - ``cw_dma_read_client``
-     - burst slots, the 128-beat return buffer, the completion-ring retry and the output queue of one read
-       client
+     - burst slots, the return buffer of 16 beats per slot, the completion-ring retry and the output queue of
+       one read client
    * - ``cw_dma_write_client``
      - the 32-beat data buffer, burst slots, completion order and write reports of one write client
    * - ``cw_dma_pkg``
-     - burst descriptor and buffer sizes
+     - burst descriptor, buffer sizes, and the slot count and first read ID of each read client
 
 AXI IDs
 ^^^^^^^
 
 Every outstanding burst has an ID of its own, so a response selects its slot directly and no ID is ever
-shared by two bursts in flight. The upper ID bits name the client and the lower bits the slot. A client
-uses its slots in a ring. A read slot is reused once its beats have gone to the client, a write slot once
+shared by two bursts in flight. Each client owns an aligned block of IDs, so the upper ID bits name the
+client and the lower bits the slot. A client uses its slots in a ring. A read slot is reused once its beats have gone to the client, a write slot once
 its burst has retired, and in both cases only after its error report (if any) has been taken.
 
 .. list-table::
@@ -43,7 +43,7 @@ its burst has retired, and in both cases only after its error report (if any) ha
      - 0 to 7 (``rd_tcptx``)
      - 8 to 11 (``wr_tcptx``)
    * - tcprx
-     - 8 to 15 (``rd_tcprx``)
+     - 8 to 11 (``rd_tcprx``)
      - 4 to 7 (``wr_tcprx``)
    * - task
      - 16 to 23 (``rd_task``)
@@ -55,10 +55,17 @@ its burst has retired, and in both cases only after its error report (if any) ha
      -
      - 0 to 3 (``wr_pdurx``)
    * - fw
-     -
+     - 12 and 13 (``rd_fw``)
      - 20 to 23 (``wr_fw``)
 
-Write IDs 24 to 31 are never used. A response with an ID that has no burst outstanding is a protocol error
+tcprx and fw share the eight read IDs from 8 to 15. The tcprx drain keeps at most four 256-byte pieces in
+flight, and a piece never crosses a 256-byte boundary of the reassembly area, so four slots are enough for
+it while the reassembly base is 256-byte aligned. With another base a piece can take two bursts, and fewer
+pieces are then in flight. fw reads one 48-byte
+request header at a time, which takes two bursts when it crosses a 4 KiB page. The ID stays 5 bits wide and
+every other read client keeps its eight slots. Read IDs 14 and 15 and write IDs 24 to 31 are never used.
+fw has a read client of its own because a request header must never wait behind reassembly data, whose
+beats tcprx takes only as fast as pdurx takes chunks. A response with an ID that has no burst outstanding is a protocol error
 of the slave, and the bound checker reports it.
 
 Splitting
@@ -80,8 +87,8 @@ while fewer than 31, so a read and a write issued in the same cycle never exceed
 Reads
 ^^^^^
 
-A read burst is issued only when its slot is free. The slot owns 16 beats of the client's 128-beat return
-buffer, so the buffer space is reserved before the AR is sent and ``rready`` is always high. R beats are
+A read burst is issued only when its slot is free. The slot owns 16 beats of the client's return buffer
+(128 beats for eight slots), so the buffer space is reserved before the AR is sent and ``rready`` is always high. R beats are
 written into the slot at their beat position. The client side walks the slots in issue order and moves each
 beat into a four-entry output queue as soon as it has arrived, so beats of a later burst that arrive early
 simply wait. ``rsp_ready`` can stall the client's queue without any effect on the R channel.
@@ -193,5 +200,6 @@ Limits
 ^^^^^^
 
 A read client has at most eight bursts (128 beats) in flight and a write client four, so one client alone
-can be limited by DRAM latency above about 128 cycles for reads. A write request whose data never arrives
+can be limited by DRAM latency above about 128 cycles for reads. tcprx has four read slots, which match
+the four pieces its drain keeps in flight, and fw two. A write request whose data never arrives
 holds its client and keeps ``busy`` high. A request length of zero is not supported.

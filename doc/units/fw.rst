@@ -24,8 +24,6 @@ Structure
      - drop, AXI error and activity counters
    * - ``cw_fw_fetch``
      - header read of each firmware request before its record is queued
-   * - ``cw_fw_read_share``
-     - shares the tcprx read client of dma with ``cw_fw_fetch``, placed in ``cw_toe`` on the dma clock
    * - ``cw_fw_config``
      - configuration registers, LUN table and the ``cw_cfg_t`` broadcast
    * - ``cw_fw_submit``
@@ -106,10 +104,9 @@ field. A beat with the error bit zeroes the header and sets flag bit 2, and a lo
 The record waits while a ring record is offered in the same cycle. An immediate request without
 data comes from pdurx on ``fw_header`` with its header, and its record (flag bit 3, task 0, no data)
 waits for both other sources. Requests are rare (logins, text, task management and commands
-firmware must handle), so one read at a time is enough. The read goes through the tcprx read client of
-dma, shared in ``cw_fw_read_share``: a request from fw wins the request port, the owner of each
-request is kept in an 8-entry queue, and each response beat is steered to the owner at its head,
-which is correct because dma returns a client's data in request order.
+firmware must handle), so one read at a time is enough. The read uses fw's own read client of dma
+(``dma_rd``, two slots), so it never waits behind the reassembly data of tcprx. A failed read is
+reported by dma with the request's region and connection like any other AXI error.
 
 Receive ring writer
 ^^^^^^^^^^^^^^^^^^^
