@@ -209,6 +209,16 @@ class cw_tb_tcp_conn;
     fin_queued = 1;
   endfunction
 
+  // Send a RST at snd_nxt and forget the connection (ABORT, RFC 9293 section 3.10.5)
+  function void abort();
+    send_reset(snd_nxt);
+    state = TCP_CLOSED;
+    rto_deadline = 0;
+    persist_deadline = 0;
+    delack_deadline = 0;
+    time_wait_deadline = 0;
+  endfunction
+
   function void open(bit [31:0] initial_seq);
     iss = initial_seq;
     snd_una = iss;

@@ -163,6 +163,13 @@ class cw_top_fw;
   // leave the exception queue unread, so requests stay outstanding
   bit hold_exceptions;
 
+  // leave the event queue unread, so events stay queued
+  bit hold_events;
+
+  // held by the loop for each pass, so a test can run register sequences of its own between
+  // passes without the two interleaving in the context window or the command registers
+  semaphore turn;
+
   // keep connections whose handshake is done in deferred and deferred_acks instead of handing
   // them over, so a test can hand them over later with hand_over
   bit defer_handover;
@@ -228,6 +235,7 @@ class cw_top_fw;
     layout = dram_layout;
     policy = target_policy;
     rng = new(seed);
+    turn = new(1);
   endfunction
 
   // Target settings of one session, the common policy unless a test gave the session its own
@@ -1363,6 +1371,7 @@ class cw_top_fw;
     bit [31:0] status;
     conn_event_t event_value;
     conn_table_status_e result;
+    if (hold_events) return;
     forever begin
       apb.read(RegEvqStatus, status);
       if (cw_top_regs::queue_count(status) == 0) return;
@@ -1396,10 +1405,12 @@ class cw_top_fw;
 
   task service();
     bit [31:0] irq_status;
+    turn.get();
     service_exceptions();
     service_events();
     apb.read(RegIrqStatus, irq_status);
     if (irq_status != 0) apb.write(RegIrqStatus, irq_status);
+    turn.put();
   endtask
 
   // Wake on the interrupt or every poll interval
