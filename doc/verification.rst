@@ -316,7 +316,9 @@ A run that gives a connection up at the initiator (``erl/header_digest_in_erl1``
 firmware drop it (``erl/drop_*``) first waits until the block has reset that connection and then passes
 ``--allow-reset`` with the connection's initiator port. The check then accepts tshark's "Connection reset" warning on frames from the block to that port and
 prints each of them. Firmware drops the old connection when the initiator reinstates it, and the block aborts
-it with an RST because the initiator no longer reads it. Every other reset fails the check.
+it with an RST because the initiator no longer reads it. A run whose initiators abort their connections
+(``multi/event_queue_*``) passes ``--allow-peer-reset`` with each of their ports, which accepts the warning on
+the initiator's own RST. Every other reset fails the check.
 
 The capture check also prints how long the block took to acknowledge the initiator's data: for every
 initiator segment, the time from its capture at the receive port to the first block frame whose ACK covers it,
@@ -1364,6 +1366,28 @@ gets its own delay of 0 to 3000 cycles towards the block.
    * - ``login_queue_at_once_1`` to ``_4``
      - as above with READs alone and no hold, with all 63 logins started at once once every connection
        has been handed over
+     - as above
+   * - ``event_queue_full_1`` to ``_3``
+     - 55 connections in 27 sessions with the negotiation drawn, four commands per session. Four
+       sessions of two connections then keep READs and WRITEs of 1 to 16 blocks at depth 4 going, and
+       firmware stops popping the event queue. It drops the four connections of two sessions with
+       ``RegErlCmd`` kind 1, and the initiators of twenty sessions (40 connections) each send a FIN and
+       then an RST, so 86 events are queued in all. Without a pop, firmware then hands over two fresh
+       connections and logs them in (``CONN_OPEN``, ``CONN_UPDATE``) with a READ on each, sends
+       ``CONN_STOP``, ``CONN_CLOSE`` and a table delete for one connection of a session of three,
+       ``CONN_DROP`` for the second and ``RegErlCmd`` kind 1 for the third, and reads a connection's
+       configuration through the context window. Finally it pops every event
+     - every connection, table and context command clears its busy bit, and every ``RegErlCmd`` is
+       accepted and leaves ``RegErlStatus`` empty, within 20,000 cycles. Each connection has exactly its
+       expected events in order once all are popped: ``EVT_PEER_FIN`` then ``EVT_PEER_RST`` after a FIN
+       and RST, one ``EVT_DROPPED`` after a drop, none after the stop and close or on a connection that
+       stays up. The events are popped within 400,000 cycles and the queue is then empty. The
+       configuration read matches what firmware wrote, the fresh connections' READs match the flash
+       model, each loaded connection completes a command at least every 100,000 cycles, the block's ACK
+       moves within 100,000 cycles whenever an initiator has more than one byte outstanding, and no
+       frame is dropped as ``DROP_STORE_FULL``
+   * - ``event_queue_small``
+     - as above with eight ending sessions, one dropped session and two loaded sessions (36 events)
      - as above
    * - ``rx_line_rate``
      - eight sessions of one IPv4 connection without timestamps, half with a VLAN tag, a READ on each, then

@@ -167,9 +167,9 @@ endfunction
 
 // Sessions run traffic, then firmware stops popping the event queue. Initiators end their
 // connections with a FIN and a RST, and firmware drops others, so far more events wait than the
-// queue holds. Without a pop, firmware then hands over and logs in fresh connections, stops,
-// closes and deletes one connection, drops two more with CONN_DROP and RegErlCmd, and reads a
-// context entry, while other sessions keep their traffic going. At the end firmware pops every
+// queue holds. Without a pop, firmware then stops, closes and deletes one connection, drops two
+// more with CONN_DROP and RegErlCmd, reads a context entry, and hands over and logs in fresh
+// connections, while other sessions keep their traffic going. At the end firmware pops every
 // event, and each connection must have exactly the events its ending queued, in order.
 task automatic scenario_event_queue();
   cw_top_env env;
@@ -201,7 +201,7 @@ task automatic scenario_event_queue();
   longint unsigned command_bound = 20000;
   longint unsigned stall_bound = 100000;
   longint unsigned event_bound = 400000;
-  longint unsigned settle = 10000;
+  int unsigned settle = 10000;
   int unsigned queued;
   int unsigned expected_total = 0;
   int unsigned events_mark;
@@ -305,16 +305,6 @@ task automatic scenario_event_queue();
            ending.size(), cw_tb_time::cycle, queued);
   if (queued == 0) $fatal(1, "multi_event_queue: the event queue is empty, so nothing waits");
 
-  // Fresh connections: handover, CONN_OPEN, login and CONN_UPDATE, then a READ
-  for (int unsigned k = 0; k < fresh_count; k++) begin
-    started = cw_tb_time::cycle;
-    env.open_link(link, params);
-    fresh.push_back(link);
-    $display("multi_event_queue: fresh connection %0d handed over and logged in within %0d cycles",
-             link.index, cw_tb_time::cycle - started);
-  end
-  foreach (fresh[i]) env.read_check(fresh[i], 64'h2000_0000 + (64'(fresh[i].index) << 12), 8);
-
   // Connection, table, recovery and context commands in one turn of firmware
   env.fw.turn.get();
   started = cw_tb_time::cycle;
@@ -344,6 +334,16 @@ task automatic scenario_event_queue();
   env.fw.turn.put();
   event_wait_reset(conn_dropped, stall_bound);
   event_wait_reset(erl_dropped, stall_bound);
+
+  // Fresh connections: handover, CONN_OPEN, login and CONN_UPDATE, then a READ
+  for (int unsigned k = 0; k < fresh_count; k++) begin
+    started = cw_tb_time::cycle;
+    env.open_link(link, params);
+    fresh.push_back(link);
+    $display("multi_event_queue: fresh connection %0d handed over and logged in within %0d cycles",
+             link.index, cw_tb_time::cycle - started);
+  end
+  foreach (fresh[i]) env.read_check(fresh[i], 64'h2000_0000 + (64'(fresh[i].index) << 12), 8);
 
   // Traffic goes on meanwhile
   foreach (loads[i]) finished_before.push_back(loads[i].finished);
