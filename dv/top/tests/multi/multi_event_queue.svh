@@ -219,6 +219,10 @@ task automatic scenario_event_queue();
   params = new();
   apply_params(env, params);
   env.tcp_cfg.allow_reset = 1;
+
+  // Segments of 55 busy initiators wait in the MAC receive queue, so the initiator's timeout is
+  // raised as in the other runs with many connections. The stall watch bounds the ACK delay.
+  env.tcp_cfg.rto_min = 1000000;
   stalls = new(stall_bound);
   inbound = new(stalls, 0);
   outbound = new(stalls, 1);
