@@ -1372,11 +1372,11 @@ gets its own delay of 0 to 3000 cycles towards the block.
        sessions of two connections then keep READs and WRITEs of 1 to 16 blocks at depth 4 going, and
        firmware stops popping the event queue. It drops the four connections of two sessions with
        ``RegErlCmd`` kind 1, and the initiators of twenty sessions (40 connections) each send a FIN and
-       then an RST, so 86 events are queued in all. Without a pop, firmware then hands over two fresh
-       connections and logs them in (``CONN_OPEN``, ``CONN_UPDATE``) with a READ on each, sends
-       ``CONN_STOP``, ``CONN_CLOSE`` and a table delete for one connection of a session of three,
-       ``CONN_DROP`` for the second and ``RegErlCmd`` kind 1 for the third, and reads a connection's
-       configuration through the context window. Finally it pops every event
+       then an RST, so 86 events are queued in all. Without a pop, firmware then sends ``CONN_STOP``,
+       ``CONN_CLOSE`` and a table delete for one connection of a session of three, ``CONN_DROP`` for the
+       second and ``RegErlCmd`` kind 1 for the third, reads a connection's configuration through the
+       context window, and hands over two fresh connections and logs them in (``CONN_OPEN``,
+       ``CONN_UPDATE``) with a READ on each. Finally it pops every event
      - every connection, table and context command clears its busy bit, and every ``RegErlCmd`` is
        accepted and leaves ``RegErlStatus`` empty, within 20,000 cycles. Each connection has exactly its
        expected events in order once all are popped: ``EVT_PEER_FIN`` then ``EVT_PEER_RST`` after a FIN
