@@ -253,7 +253,8 @@ task automatic scenario_event_queue();
   for (int unsigned s = 0; s < staying_sessions; s++) sizes.push_back(2);
   env.open_sessions(sizes, 1, 20, 20);
   foreach (env.groups[g]) begin
-    if (g < ending_sessions) foreach (env.groups[g].links[k]) ending.push_back(env.groups[g].links[k]);
+    if (g < ending_sessions)
+      foreach (env.groups[g].links[k]) ending.push_back(env.groups[g].links[k]);
     else if (g < ending_sessions + drop_sessions)
       foreach (env.groups[g].links[k]) dropped.push_back(env.groups[g].links[k]);
     else if (g == ending_sessions + drop_sessions) first_target = g;
