@@ -1365,6 +1365,24 @@ gets its own delay of 0 to 3000 cycles towards the block.
      - as above with READs alone and no hold, with all 63 logins started at once once every connection
        has been handed over
      - as above
+   * - ``event_backlog_1``, ``event_backlog_2``
+     - 64 connections in 32 sessions of two, negotiated alike at ERL 0, four READs and WRITEs per
+       session. Firmware then stops popping events and every initiator sends a FIN. Once all FINs are
+       acknowledged, each connection in a random order is ended by a RST of its initiator, by a
+       retransmission limit (``RegRetxLimit`` 2) after its initiator falls silent and firmware submits a
+       NOP-In, or by a drop (``RegErlCmd`` kind 1). ``event_backlog_2`` ends all 64 back to back, the
+       other spaces them by up to 400 cycles. Firmware pops the events once every silenced and dropped
+       connection has been reset, then opens all 64 indices again for 32 new sessions, which carry four
+       READs and WRITEs each
+     - every FIN acknowledged within 1,000,000 cycles and every RST within 6,000,000, and then exactly
+       ``EVT_PEER_FIN`` followed by ``EVT_PEER_RST``, ``EVT_RETX_LIMIT`` or ``EVT_DROPPED`` for each
+       connection, as its ending requires. Each event must be at the head of ``RegEvqStatus`` within
+       2,000 cycles of the previous pop, and while fewer than 32 are due the count field must be at least
+       1 and at most the number due. No event may follow the last. The new logins may only take indices
+       whose down event was popped
+   * - ``event_backlog_erl2``
+     - as ``event_backlog_1`` at ERL 2
+     - as above
    * - ``rx_line_rate``
      - eight sessions of one IPv4 connection without timestamps, half with a VLAN tag, a READ on each, then
        512 pure ACKs of 64 bytes (8 beats) back to back with no idle cycle, in turn on the eight connections
@@ -1512,6 +1530,13 @@ the session's queue when the window opens may go out before its first cut. Each 
 received, the cycles a frame, the frames that follow the previous one with no idle cycle, and the share
 of cycles in which the transmit port carried a beat. It reads the drop counters every 1000 cycles of the
 traffic and prints the interval in which one first moved.
+
+The ``event_backlog_*`` runs hold 128 events in the block, two per connection, while the firmware of the
+interface document may not pop any of them before every connection has gone down. Firmware answers each
+popped ``EVT_PEER_FIN`` with ``CONN_FIN`` and each down event with ``CONN_CLOSE`` and a table delete, as it
+does in the other runs, so ``CONN_FIN`` reaches connections that are already down. A firmware that pops
+nothing never answers a FIN, so no ``EVT_CLOSED`` can arise. The ACKs of a silenced initiator are lost in
+the network model, which logs them as drops for the capture check.
 
 The power run reads ``RegPowerStatus`` over APB every 8 to 10 cycles, 4000 samples under traffic and 4000 samples
 after 60,000 idle cycles, and prints the fraction of samples in which each unit's clock was on. Once idle, no

@@ -163,6 +163,9 @@ class cw_top_fw;
   // leave the exception queue unread, so requests stay outstanding
   bit hold_exceptions;
 
+  // leave the event queue unread, so events back up in the block
+  bit hold_events;
+
   // keep connections whose handshake is done in deferred and deferred_acks instead of handing
   // them over, so a test can hand them over later with hand_over
   bit defer_handover;
@@ -1363,6 +1366,7 @@ class cw_top_fw;
     bit [31:0] status;
     conn_event_t event_value;
     conn_table_status_e result;
+    if (hold_events) return;
     forever begin
       apb.read(RegEvqStatus, status);
       if (cw_top_regs::queue_count(status) == 0) return;
