@@ -316,7 +316,9 @@ A run that gives a connection up at the initiator (``erl/header_digest_in_erl1``
 firmware drop it (``erl/drop_*``) first waits until the block has reset that connection and then passes
 ``--allow-reset`` with the connection's initiator port. The check then accepts tshark's "Connection reset" warning on frames from the block to that port and
 prints each of them. Firmware drops the old connection when the initiator reinstates it, and the block aborts
-it with an RST because the initiator no longer reads it. Every other reset fails the check.
+it with an RST because the initiator no longer reads it. A run whose initiator resets a connection on
+purpose (``multi/event_backlog_*``) passes ``--allow-initiator-reset`` with its port, and the check then
+accepts the warning on that initiator's RST. Every other reset fails the check.
 
 The capture check also prints how long the block took to acknowledge the initiator's data: for every
 initiator segment, the time from its capture at the receive port to the first block frame whose ACK covers it,
@@ -1382,6 +1384,9 @@ gets its own delay of 0 to 3000 cycles towards the block.
        whose down event was popped
    * - ``event_backlog_erl2``
      - as ``event_backlog_1`` at ERL 2
+     - as above
+   * - ``event_backlog_8``
+     - as ``event_backlog_1`` with 8 connections in 4 sessions, so 16 events are held
      - as above
    * - ``rx_line_rate``
      - eight sessions of one IPv4 connection without timestamps, half with a VLAN tag, a READ on each, then

@@ -326,6 +326,8 @@ def main():
     parser.add_argument("--allow-reset", type=int, action="append", default=[],
                         help="initiator port of a connection that the test gives up, so the block "
                              "may reset it")
+    parser.add_argument("--allow-initiator-reset", type=int, action="append", default=[],
+                        help="initiator port of a connection that the initiator resets on purpose")
     parser.add_argument("--target-port", type=int, default=3260)
     parser.add_argument("--tshark-option", action="append", default=[],
                         help="extra tshark preference, as name:value")
@@ -448,6 +450,10 @@ def main():
                          int(destination_port) in args.allow_reset)
         if reset_allowed:
             print(f"check_pcap: {label}: reset of the given-up connection to port {destination_port}")
+        elif (not from_target and source_port and first(layers, "tcp.flags.reset") in ("1", "True") and
+              int(source_port) in args.allow_initiator_reset):
+            reset_allowed = True
+            print(f"check_pcap: {label}: reset sent by the initiator from port {source_port}")
 
         # Sequence-group warnings must come from a known analysis item
         known = any(flag in layers for flag in LOSS_FLAGS + WINDOW_FLAGS + OTHER_FLAGS)

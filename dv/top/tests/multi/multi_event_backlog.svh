@@ -56,6 +56,8 @@ task automatic scenario_event_backlog();
   int unsigned reopened[$];
   bit was_open[int unsigned];
   int unsigned counts[3];
+  int unsigned sessions = SessCount;
+  int unsigned connections = ConnCount;
   int unsigned commands = 4;
   int unsigned depth = 4;
   int unsigned retx_limit = 2;
@@ -69,6 +71,8 @@ task automatic scenario_event_backlog();
   longint unsigned held_for;
   bit [31:0] status;
 
+  void'($value$plusargs("sessions=%d", sessions));
+  void'($value$plusargs("connections=%d", connections));
   void'($value$plusargs("commands=%d", commands));
   void'($value$plusargs("depth=%d", depth));
   void'($value$plusargs("retx_limit=%d", retx_limit));
@@ -87,9 +91,10 @@ task automatic scenario_event_backlog();
   silence = new();
   env.network.i2t.rule = silence;
   rng = new(env.seed + 3000);
-  for (int unsigned s = 0; s < SessCount; s++) sizes.push_back(ConnCount / SessCount);
+  for (int unsigned s = 0; s < sessions; s++)
+    sizes.push_back(connections / sessions + (s < connections % sessions ? 1 : 0));
   $display("multi_event_backlog: seed %0d, %0d connections in %0d sessions, ERL %0d, retransmission limit %0d",
-           env.seed, ConnCount, SessCount, params.error_recovery_level, retx_limit);
+           env.seed, connections, sessions, params.error_recovery_level, retx_limit);
 
   env.start();
   dump_at(env);
@@ -115,9 +120,11 @@ task automatic scenario_event_backlog();
     acked = 0;
     foreach (closing[i]) if (closing[i].tcp.fin_acked) acked++;
     if (acked == closing.size()) break;
-    if (waited > 1000000)
-      $fatal(1, "multi_event_backlog: %0d of %0d initiator FINs acknowledged within 1000000 cycles",
-             acked, closing.size());
+    if (waited > 1000000) begin
+      env.apb.read(RegEvqStatus, status);
+      $fatal(1, "multi_event_backlog: %0d of %0d initiator FINs acknowledged within 1000000 cycles, RegEvqStatus 0x%08x",
+             acked, closing.size(), status);
+    end
     @(posedge clk);
   end
   $display("multi_event_backlog: every FIN acknowledged %0d cycles after the first",
@@ -134,14 +141,15 @@ task automatic scenario_event_backlog();
     cw_top_link link = closing[order[k]];
     backlog_end_e kind = ending[order[k]];
     counts[kind]++;
-    env.pcap_options.push_back($sformatf("--allow-reset %0d", link.port));
     case (kind)
       BACKLOG_RESET: begin
+        env.pcap_options.push_back($sformatf("--allow-initiator-reset %0d", link.port));
         backlog_reset(env, link.tcp);
         expected[link.index].push_back(EVT_PEER_RST);
       end
       BACKLOG_SILENT: begin
         cw_tb_iscsi_pdu pdu = new(ISCSI_NOP_IN);
+        env.pcap_options.push_back($sformatf("--allow-reset %0d", link.port));
         silence.silent[link.port] = 1;
         pdu.set_final(1);
         pdu.set_lun(0);
@@ -151,6 +159,7 @@ task automatic scenario_event_backlog();
         expected[link.index].push_back(EVT_RETX_LIMIT);
       end
       BACKLOG_DROP: begin
+        env.pcap_options.push_back($sformatf("--allow-reset %0d", link.port));
         env.fw.erl_command(3'(RECOVER_CONN_DOWN), link.index);
         expected[link.index].push_back(EVT_DROPPED);
       end
@@ -172,9 +181,11 @@ task automatic scenario_event_backlog();
       if (closing[i].tcp.reset_received) reset++;
     end
     if (reset == waiting) break;
-    if (waited > 6000000)
-      $fatal(1, "multi_event_backlog: %0d of %0d silenced or dropped connections reset within 6000000 cycles",
-             reset, waiting);
+    if (waited > 6000000) begin
+      env.apb.read(RegEvqStatus, status);
+      $fatal(1, "multi_event_backlog: %0d of %0d silenced or dropped connections reset within 6000000 cycles, RegEvqStatus 0x%08x",
+             reset, waiting, status);
+    end
     @(posedge clk);
   end
   repeat (20000) @(posedge clk);
@@ -235,7 +246,7 @@ task automatic scenario_event_backlog();
            popped);
 
   // Open every index again for new sessions under the old session indices
-  for (int unsigned s = 0; s < SessCount; s++) begin
+  for (int unsigned s = 0; s < sessions; s++) begin
     env.fw.ctx_write(TABLE_SESS_CFG, s, '0, SessCfgWidth);
     env.fw.sessions.delete(s);
   end
