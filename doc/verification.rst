@@ -1379,9 +1379,9 @@ gets its own delay of 0 to 3000 cycles towards the block.
      - every FIN acknowledged within 1,000,000 cycles and every RST within 6,000,000, and then exactly
        ``EVT_PEER_FIN`` followed by ``EVT_PEER_RST``, ``EVT_RETX_LIMIT`` or ``EVT_DROPPED`` for each
        connection, as its ending requires. Each event must be at the head of ``RegEvqStatus`` within
-       2,000 cycles of the previous pop, and while fewer than 32 are due the count field must be at least
-       1 and at most the number due. No event may follow the last. The new logins may only take indices
-       whose down event was popped
+       2,000 reads after the previous pop, and while fewer than 32 are due the count field must be at
+       least 1 and at most the number due. No event may follow the last within 20,000 cycles. Every new
+       login must take an index whose down event was popped
    * - ``event_backlog_erl2``
      - as ``event_backlog_1`` at ERL 2
      - as above
