@@ -23,6 +23,7 @@ module tb_multi;
   `include "multi_flood.svh"
   `include "multi_login_queue.svh"
   `include "multi_event_queue.svh"
+  `include "multi_event_backlog.svh"
 
   // Pick the scenario from the run line
   initial begin : main
@@ -50,6 +51,7 @@ module tb_multi;
       "flood": scenario_flood();
       "login_queue": scenario_login_queue();
       "event_queue": scenario_event_queue();
+      "event_backlog": scenario_event_backlog();
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase
 
