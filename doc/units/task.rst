@@ -641,6 +641,15 @@ opens the clock. The backend writes one completion of epoch 1 at index 0 and rin
 ``cq_head`` must read 1 within 2,000 cycles and stay there, and the completion must not reach the engine.
 Two sessions then run a window of commands each through the rings.
 
+The run ``fw_held`` keeps firmware from taking any request. Two SCSI commands for firmware wait with
+their completions held back, two READs of connection 3 have sent their status, six READs wait at the
+backend and three WRITEs have an R2T outstanding. A Login Request then ends on each of connections 8 to
+63, and ``fw_request`` must still have room. While none is popped, each of the following must finish
+within 3,000 cycles: the firmware and backend completions, a connection drop of connection 3 with its
+waiting tasks released by a status acknowledgement and an abort, and a drop of connection 0 whose READs
+and WRITEs are reassigned to connection 1. A further firmware command must then join the queue without
+an answer. Once firmware pops, the logins must leave in order and every command must finish.
+
 The run ``erl2`` checks level 2 on one session. Connection 0 drops with three READs whose status
 has been sent and three WRITEs with R2Ts outstanding (one with part of its data). Every task must
 wait and send nothing. The tasks are then reassigned to connection 1, the second READ with

@@ -1098,6 +1098,8 @@ module tb_task;
 
   // Ring the doorbell for entries a scenario wrote itself
   bit ring_request = 1'b0;
+  // Hold the completions back while set
+  bit backend_hold = 1'b0;
 
   task automatic write_cqe(backend_cqe_t entry);
     logic [39:0] address;
@@ -1158,7 +1160,8 @@ module tb_task;
           backend_jobs.push_back('{due: cycle + 20 + $urandom % 200, tag: entry.tag, id: id});
         end
       end
-      if (backend_jobs.size() != 0 && backend_jobs[0].due <= cycle && !cq_doorbell.valid) begin
+      if (backend_jobs.size() != 0 && backend_jobs[0].due <= cycle && !cq_doorbell.valid &&
+          !backend_hold) begin
         backend_cqe_t cqe;
         if (chance(10)) begin
           // A stale completion from an earlier epoch must be dropped
@@ -1201,6 +1204,9 @@ module tb_task;
     fw_completion_t  done;
   } fw_job_t;
   fw_job_t fw_jobs[$];
+  // Firmware pops no request, or sends no completion, while these are set
+  bit fw_hold = 1'b0;
+  bit fw_done_hold = 1'b0;
 
   initial begin
     tx_work.ready = 1'b0;
@@ -1449,7 +1455,7 @@ module tb_task;
                           }
                           });
       end
-      fw_request.ready <= !chance(stall_percent);
+      fw_request.ready <= !fw_hold && !chance(stall_percent);
 
       // Send completions and releases in their due order
       if (tx_done.valid && tx_done.ready) tx_done.valid <= 1'b0;
@@ -1477,7 +1483,7 @@ module tb_task;
 
       if (fw_completion.valid && fw_completion.ready) fw_completion.valid <= 1'b0;
       if ((!fw_completion.valid || fw_completion.ready) && fw_jobs.size() != 0 &&
-          fw_jobs[0].due <= cycle) begin
+          fw_jobs[0].due <= cycle && !fw_done_hold) begin
         int unsigned id;
         id = id_of(fw_jobs[0].done.task_index, "firmware completion");
         if (commands[id].kind inside {CMD_TEXT, CMD_TMF, CMD_LOGOUT}) begin
@@ -2474,6 +2480,277 @@ module tb_task;
       check_windows_full(SessCount'(1));
       $display("[%0d] erl2: an immediate ping beyond the quota was answered", cycle);
     end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Firmware pops no request: every event goes on, logins of every connection included
+  // ---------------------------------------------------------------------------
+  localparam int unsigned FullBound = 3000;
+  localparam int unsigned FirstLoginConn = 8;
+  localparam int unsigned LoginCount = ConnCount - FirstLoginConn;
+
+  // Wait until every command has left its reply, and its StatSN report has reached the image
+  task automatic expect_answered(int unsigned ids[$], string what);
+    longint unsigned start;
+    start = cycle;
+    forever begin
+      bit done;
+      done = 1'b1;
+      foreach (ids[index]) begin
+        int unsigned id;
+        id = ids[index];
+        if (!commands[id].finished || commands[id].resend ||
+            task_image[commands[id].task_index].state != TASK_STATUS_SENT) begin
+          done = 1'b0;
+        end
+      end
+      if (done) break;
+      if (cycle - start > FullBound) begin
+        foreach (ids[index]) begin
+          $display("command %0d kind %0d task %0d finished %0d resend %0d state %0d",
+                   ids[index], commands[ids[index]].kind, commands[ids[index]].task_index,
+                   commands[ids[index]].finished, commands[ids[index]].resend,
+                   task_image[commands[ids[index]].task_index].state);
+        end
+        fail($sformatf("%s: not answered within %0d cycles while firmware pops no request", what,
+                       FullBound));
+      end
+      @(posedge clk);
+    end
+    $display("[%0d] fw_held: %0s answered in %0d cycles", cycle, what, cycle - start);
+  endtask
+
+  // Send a Login Request whose request stays in the firmware queue
+  task automatic queue_login(int unsigned conn);
+    hdr_rsp_t response;
+    pdu_end_t message;
+    send_hdr(login_hdr(conn, 10, 64), response);
+    if (response.verdict != HDR_ACCEPT) fail($sformatf("login answered %0d", response.verdict));
+    message = '0;
+    message.kind = HDR_NON_SCSI;
+    message.conn = conn_t'(conn);
+    message.task_index = response.task_index;
+    message.commit = 1'b1;
+    message.final_flag = 1'b1;
+    message.length = offset_t'(64);
+    message.data_sn = 32'(OP_LOGIN_REQ);
+    send_end(message);
+  endtask
+
+  task automatic start_kind(int unsigned conn, cmd_kind_e kind, int unsigned count,
+                            ref int unsigned ids[$]);
+    for (int unsigned k = 0; k < count; k++) begin
+      int unsigned id;
+      id = new_command(0, kind, next_cmd_sn[0]);
+      next_cmd_sn[0]++;
+      commands[id].conn = conn;
+      ids.push_back(id);
+      send_command(id);
+    end
+  endtask
+
+  task automatic run_fw_held();
+    int unsigned moved[$];
+    int unsigned held[$];
+    int unsigned firmware[$];
+    int unsigned reads[$];
+    int unsigned late[$];
+    int unsigned kept[$];
+    longint unsigned start;
+    session_count = 1;
+    reset_unit(0);
+    params[0].initial_r2t = 1'b1;
+    params[0].immediate_data = 1'b0;
+    params[0].first_burst = 1024;
+    params[0].max_burst = 1024;
+    params[0].max_outstanding = 1;
+    cfg_store[0].erl = 2'd2;
+    cfg_store[0].retain_seconds = 16'd1000;
+    cfg_store[0].initial_r2t = 1'b1;
+    cfg_store[0].immediate_data = 1'b0;
+    cfg_store[0].first_burst_len = 1024;
+    cfg_store[0].max_burst_len = 1024;
+    cfg_store[0].max_outstanding_r2t = 16'd1;
+    set_quota(0, 32, next_cmd_sn[0]);
+
+    // Firmware takes two SCSI commands and keeps their completions back
+    fw_done_hold = 1'b1;
+    start_kind(1, CMD_OTHER, 2, firmware);
+    start = cycle;
+    while (fw_jobs.size() != 2) begin
+      @(posedge clk);
+      if (cycle - start > FullBound) fail("firmware requests of the SCSI commands not sent");
+    end
+
+    // Tasks for the recovery commands: READs of connection 3 with their status sent, and
+    // READs and WRITEs of connection 0. Every status stays unacknowledged until the end.
+    hold_acked = 1'b1;
+    start_kind(3, CMD_READ, 2, held);
+    start = cycle;
+    foreach (held[index]) begin
+      while (!commands[held[index]].credited) begin
+        @(posedge clk);
+        if (cycle - start > FullBound) fail("READs of connection 3 not answered");
+      end
+    end
+
+    // READs that reach the backend, whose completions are kept back, and WRITEs with an R2T
+    backend_hold = 1'b1;
+    start_kind(2, CMD_READ, 3, reads);
+    start_kind(0, CMD_READ, 3, moved);
+    start_kind(0, CMD_WRITE, 3, moved);
+    start = cycle;
+    foreach (reads[index]) begin
+      while (!commands[reads[index]].submitted) begin
+        @(posedge clk);
+        if (cycle - start > FullBound) fail("READs not submitted");
+      end
+    end
+    foreach (moved[index]) begin
+      while (commands[moved[index]].kind == CMD_READ ? !commands[moved[index]].submitted :
+             commands[moved[index]].outstanding == 0) begin
+        @(posedge clk);
+        if (cycle - start > FullBound) fail("commands of connection 0 not started");
+      end
+    end
+    $display("[%0d] fw_held: 2 SCSI commands with firmware, 6 READs at the backend, 3 WRITEs with an R2T",
+             cycle);
+
+    // Login Requests on every other connection, which firmware does not pop
+    fw_hold = 1'b1;
+    for (int unsigned conn = FirstLoginConn; conn < ConnCount; conn++) queue_login(conn);
+    repeat (50) @(posedge clk);
+    if (!dut.fw_request_space || !fw_request.valid || login_requests.size() != 0) begin
+      fail($sformatf("firmware request queue without room after %0d Login Requests", LoginCount));
+    end
+    $display("[%0d] fw_held: %0d Login Requests held for firmware", cycle, LoginCount);
+
+    // Firmware completions
+    fw_done_hold = 1'b0;
+    expect_answered(firmware, "firmware completions");
+
+    // Backend completions, and the StatSN reports of their Data-In
+    backend_hold = 1'b0;
+    expect_answered(reads, "backend completions");
+    begin
+      int unsigned read_ids[$];
+      foreach (moved[index]) if (commands[moved[index]].kind == CMD_READ) read_ids.push_back(moved[index]);
+      expect_answered(read_ids, "backend completions of connection 0");
+    end
+
+    // Connection down with retained statuses, released by the status acknowledgement and an abort
+    drop_conn(3, held);
+    begin
+      recover_t message;
+      int unsigned first;
+      first = $signed(commands[held[0]].stat_sn - commands[held[1]].stat_sn) < 0 ? 0 : 1;
+      message = '0;
+      message.kind = RECOVER_STATUS_ACK;
+      message.conn = conn_t'(3);
+      message.sn = commands[held[first]].stat_sn + 32'd1;
+      send_recover(message);
+      message = '0;
+      message.kind = RECOVER_TASK_ABORT;
+      message.task_index = task_t'(commands[held[1-first]].task_index);
+      send_recover(message);
+      start = cycle;
+      foreach (held[index]) begin
+        while (task_image[commands[held[index]].task_index].state != TASK_FREE) begin
+          @(posedge clk);
+          if (cycle - start > FullBound) fail("waiting tasks not released while firmware pops no request");
+        end
+        live_task.delete(commands[held[index]].task_index);
+      end
+      $display("[%0d] fw_held: waiting tasks released in %0d cycles", cycle, cycle - start);
+    end
+
+    // Connection down, and reassignment of its tasks to connection 1
+    drop_conn(0, moved);
+    task_tx_allowed = 1'b1;
+    task_tx_entry = '0;
+    task_tx_entry.next_data_sn = 16'd8;
+    task_tx_entry.segment_len = offset_t'(512);
+    foreach (moved[index]) begin
+      int unsigned id;
+      recover_t message;
+      id = moved[index];
+      message = '0;
+      message.kind = RECOVER_REASSIGN;
+      message.conn = conn_t'(0);
+      message.new_conn = conn_t'(1);
+      message.task_index = task_t'(commands[id].task_index);
+      commands[id].conn = 1;
+      commands[id].waiting = 1'b0;
+      if (commands[id].kind == CMD_READ) begin
+        commands[id].resend = 1'b1;
+        commands[id].resend_sn = '0;
+        commands[id].resend_offset = 0;
+      end else begin
+        commands[id].next_r2t = commands[id].sent;
+        commands[id].outstanding = 0;
+      end
+      send_recover(message);
+    end
+    begin
+      int unsigned read_ids[$];
+      foreach (moved[index]) if (commands[moved[index]].kind == CMD_READ) read_ids.push_back(moved[index]);
+      expect_answered(read_ids, "reassigned READs");
+    end
+    start = cycle;
+    foreach (moved[index]) begin
+      while (commands[moved[index]].kind == CMD_WRITE && commands[moved[index]].outstanding == 0) begin
+        @(posedge clk);
+        if (cycle - start > FullBound) fail("reassigned WRITEs got no R2T while firmware pops no request");
+      end
+    end
+    $display("[%0d] fw_held: reassigned WRITEs solicited again in %0d cycles", cycle,
+             cycle - start);
+
+    // A firmware SCSI command joins the queue, and none of the above was popped
+    start_kind(1, CMD_OTHER, 1, late);
+    repeat (200) @(posedge clk);
+    if (login_requests.size() != 0 || !fw_request.valid) fail("firmware queue was popped");
+    if (!dut.fw_request_space) fail("firmware request queue without room after a firmware command");
+    if (commands[late[0]].finished) fail("firmware command answered before firmware popped it");
+
+    // Firmware pops its queue: the logins, then the late command
+    hold_acked = 1'b0;
+    fw_hold = 1'b0;
+    start = cycle;
+    while (login_requests.size() != LoginCount) begin
+      @(posedge clk);
+      if (cycle - start > FullBound) fail("Login Requests not popped");
+    end
+    foreach (login_requests[index]) begin
+      if (login_requests[index].kind != EXC_LOGIN ||
+          login_requests[index].conn != conn_t'(FirstLoginConn + index)) begin
+        fail($sformatf("login request %0d: %p", index, login_requests[index]));
+      end
+    end
+    login_requests.delete();
+
+    // Report the statuses kept back as acknowledged by TCP, then pass them with ExpStatSN
+    foreach (firmware[index]) kept.push_back(firmware[index]);
+    foreach (reads[index]) kept.push_back(reads[index]);
+    foreach (moved[index]) if (commands[moved[index]].kind == CMD_READ) kept.push_back(moved[index]);
+    foreach (kept[index]) begin
+      done_jobs.push_back('{due: cycle, done: '{kind: TXDONE_ACKED,
+                                               task_index: task_t'(commands[kept[index]].task_index),
+                                               stat_sn: commands[kept[index]].stat_sn}});
+    end
+    repeat (100) @(posedge clk);
+    acknowledge_status(1);
+    acknowledge_status(2);
+    foreach (kept[index]) begin
+      if (task_image[commands[kept[index]].task_index].state != TASK_FREE) begin
+        fail($sformatf("command %0d not freed by its acknowledgement", kept[index]));
+      end
+    end
+    wait_finished("after the firmware queue drained");
+    acknowledge_status(1);
+    acknowledge_status(2);
+    check_windows_full(SessCount'(1));
+    $display("[%0d] fw_held: every command finished once firmware popped its queue", cycle);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -4377,6 +4654,8 @@ module tb_task;
       run_idle();
     end else if (scenario == "erl2") begin
       run_erl2();
+    end else if (scenario == "fw_held") begin
+      run_fw_held();
     end else if (scenario == "dataout_order") begin
       run_dataout_order();
     end else if (scenario == "r2t_window") begin
