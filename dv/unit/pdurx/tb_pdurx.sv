@@ -435,6 +435,7 @@ module tb_pdurx;
   bit       answers_held = 1'b0;
   int       held_conn = 0;
   bit       ends_held = 1'b0;
+  bit       firmware_held = 1'b0;
 
   function automatic void answer(pdu_c pdu);
     hdr_rsp_t response = '0;
@@ -1030,7 +1031,7 @@ module tb_pdurx;
       if (response_queue.size() != 0) hdr_rsp_data_d <= response_queue[0];
       pdu_end_ready_d <= !chance(stall_percent) && !ends_held;
       rx_error_ready_d <= !chance(stall_percent) && !errors_held;
-      fw_header_ready_d <= !chance(stall_percent);
+      fw_header_ready_d <= !chance(stall_percent) && !firmware_held;
       stopped_ready_d <= !chance(stall_percent);
       dma_req_ready_d <= !chance(stall_percent);
       dma_data_ready_d <= !chance(stall_percent);
@@ -1724,6 +1725,72 @@ module tb_pdurx;
              checked_stops);
   endtask
 
+  // Keep the exception queue full while an immediate request without data waits for it, with a
+  // command header of another connection behind it. A stop of a third connection without traffic
+  // must still be reported, because its down event waits for the report and firmware waits for
+  // that event without popping the exception queue.
+  task automatic firmware_held_phase();
+    int     firmware_conn = 0;
+    int     command_conn = 1;
+    int     stop_conn = 3;
+    int     limit = 2000;
+    longint started;
+    pdu_c   pdu;
+    chunk_t chunk;
+    fresh_connections();
+    clear_traffic();
+    firmware_held = 1'b1;
+
+    // Draw until the Task Management request is immediate
+    do begin
+      int mark = streams[firmware_conn].size();
+      pdu = make_pdu(firmware_conn, 1'b0, int'(OP_TMF_REQ), 0, 0);
+      if (!pdu.bhs[0][6])
+        while (streams[firmware_conn].size() > mark) void'(streams[firmware_conn].pop_back());
+    end while (!pdu.bhs[0][6]);
+    pdu.verdict_given = 1'b1;
+    pdu.wanted_verdict = HDR_HEADER_TO_FIRMWARE;
+    pdu.firmware_wanted = 1'b1;
+    conn_pdus[firmware_conn].push_back(pdu);
+    conn_pdus[command_conn].push_back(make_pdu(command_conn, 1'b0, int'(OP_SCSI_CMD), 0, 0));
+
+    // Send the request first, then the command
+    chunk.timed = 1'b0;
+    chunk.conn = firmware_conn;
+    chunk.bytes = streams[firmware_conn];
+    chunks.push_back(chunk);
+    chunk.conn = command_conn;
+    chunk.bytes = streams[command_conn];
+    chunks.push_back(chunk);
+    started = cycle;
+    while (!fw_header.valid || chunks.size() != 0) begin
+      @(negedge clk);
+      if (cycle - started > longint'(limit)) fail("request never offered to firmware");
+    end
+    repeat (100) @(negedge clk);
+    if (!fw_header.valid) fail("request left while the exception queue is full");
+    $display("[%0d] request of connection %0d waits for the exception queue", cycle,
+             firmware_conn);
+
+    // Stop a connection that has no traffic and wait for its report
+    send_command_within(1'b1, CONN_STOP, stop_conn, 1000);
+    started = cycle;
+    while (stop_pending[stop_conn]) begin
+      @(negedge clk);
+      if (cycle - started > longint'(limit))
+        fail($sformatf("stop of connection %0d not reported in %0d cycles while the exception queue is full",
+                       stop_conn, limit));
+    end
+    $display("[%0d] stop of connection %0d reported in %0d cycles", cycle, stop_conn,
+             cycle - started);
+
+    // Pop the queue and check the rest
+    firmware_held = 1'b0;
+    wait_phase(9);
+    $display("[%0d] firmware held phase done: %0d requests, %0d stops, %0d headers to firmware",
+             cycle, checked_requests, checked_stops, checked_firmware);
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("pdus=%d", pdus_per_conn)) pdus_per_conn = 20;
@@ -1756,6 +1823,11 @@ module tb_pdurx;
     end
     if ($test$plusargs("overlap")) begin
       overlap_phase();
+      $display("TEST PASSED");
+      $finish;
+    end
+    if ($test$plusargs("firmware_held")) begin
+      firmware_held_phase();
       $display("TEST PASSED");
       $finish;
     end
