@@ -281,6 +281,7 @@ module cw_pdurx
   logic         [ConnCount-1:0] parse_waiting;
   logic                        release_valid;
   conn_t                       release_conn;
+  logic         [ConnCount-1:0] firmware_parked;
 
   cw_pdurx_parse u_parse (
       .clk             (clk),
@@ -296,6 +297,7 @@ module cw_pdurx
       .context_pop     (context_pop),
       .stop_valid      (stop_valid_q),
       .stop_conn       (stop_conn_q),
+      .firmware_parked (firmware_parked),
       .stop_taken      (stop_taken),
       .resolve_valid   (resolve_valid),
       .resolve         (resolve),
@@ -319,6 +321,15 @@ module cw_pdurx
   rx_error_t      error;
   logic           check_busy;
   logic           writes_idle;
+  logic           park_valid;
+  conn_t          park_conn;
+  park_record_t   park_record;
+  logic           return_valid;
+  logic           return_cancel;
+  conn_t          return_conn;
+  park_record_t   return_record;
+  logic           return_taken;
+  logic           park_busy;
 
   // Connection settings for the check stage, written when a connection is opened or updated
   logic      limit_write;
@@ -354,15 +365,41 @@ module cw_pdurx
       .error_valid   (error_valid),
       .error         (error),
       .error_room    (error_room),
-      .firmware_valid(fw_header.valid),
-      .firmware      (fw_header.data),
-      .firmware_ready(fw_header.ready),
+      .park_valid    (park_valid),
+      .park_conn     (park_conn),
+      .park_record   (park_record),
+      .return_valid  (return_valid),
+      .return_cancel (return_cancel),
+      .return_conn   (return_conn),
+      .return_record (return_record),
+      .return_taken  (return_taken),
       .writes_idle   (writes_idle),
       .limit_write   (limit_write),
       .limit_conn    (open_conn),
       .limit_value   (open_config.target_max_recv_dsl),
       .hold          (check_hold),
       .busy          (check_busy)
+  );
+
+  // Requests that wait for fw, dropped when their connection's stop is taken
+  cw_pdurx_park u_park (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .park_valid    (park_valid),
+      .park_conn     (park_conn),
+      .park_record   (park_record),
+      .drop_valid    (stop_taken),
+      .drop_conn     (stop_conn_q),
+      .parked        (firmware_parked),
+      .firmware_valid(fw_header.valid),
+      .firmware      (fw_header.data),
+      .firmware_ready(fw_header.ready),
+      .return_valid  (return_valid),
+      .return_cancel (return_cancel),
+      .return_conn   (return_conn),
+      .return_record (return_record),
+      .return_taken  (return_taken),
+      .busy          (park_busy)
   );
 
   // Place stage
@@ -514,7 +551,7 @@ module cw_pdurx
 
   assign busy = input_count != '0 || context_busy || parse_active || parse_waiting != '0 ||
       sub_valid || check_busy || place_busy || rx_error.valid || stop_pending_q != '0 ||
-      stop_valid_q || open_valid_q || backlog_busy;
+      stop_valid_q || open_valid_q || backlog_busy || park_busy;
 
   // Errors queued per connection, from registered pushes and pops
   localparam int unsigned ErrorCountWidth = $clog2(ErrorDepth + 1);

@@ -37,10 +37,15 @@ module cw_pdurx_check
     output logic                          error_valid,
     output rx_error_t                     error,
     input  logic                          error_room,
-    // immediate requests without data, straight to firmware
-    output logic                          firmware_valid,
-    output fw_header_t                    firmware,
-    input  logic                          firmware_ready,
+    // immediate requests without data, parked until fw takes them
+    output logic                          park_valid,
+    output conn_t                         park_conn,
+    output park_record_t                  park_record,
+    input  logic                          return_valid,
+    input  logic                          return_cancel,
+    input  conn_t                         return_conn,
+    input  park_record_t                  return_record,
+    output logic                          return_taken,
     input  logic                          writes_idle,
     // target MaxRecvDataSegmentLength of a connection, written at its open or update
     input  logic                          limit_write,
@@ -132,7 +137,7 @@ module cw_pdurx_check
   logic group_open_q;
 
   assign releasing = header_state_q == HEADER_RESOLVE && header_parked_q;
-  assign dispatch_busy = header_state_q != HEADER_IDLE;
+  assign dispatch_busy = header_state_q != HEADER_IDLE || return_valid;
   assign needs_place = header_state_q inside {HEADER_RECORD, HEADER_REJECT, HEADER_REJECT_DRAIN,
       HEADER_REJECT_REPORT} || releasing;
   assign place_owned = needs_place && (place_claimed_q || !group_open_q);
@@ -448,6 +453,17 @@ module cw_pdurx_check
     end
   end
 
+  // Rebuild the answer to a request that comes back from fw
+  resolve_t returned_answer;
+
+  always_comb begin
+    returned_answer                = '0;
+    returned_answer.task_index     = return_record.task_index;
+    returned_answer.end_wanted     = 1'b1;
+    returned_answer.control_offset = control_offset_t'(LoginDataOffset);
+    returned_answer.dest           = DEST_DISCARD;
+  end
+
   // Report errors found at the header
   rx_error_t header_error;
   resolve_t  local_answer;
@@ -564,7 +580,12 @@ module cw_pdurx_check
 
   // Keep the dispatched header apart from the running registers, which the next chunk reloads
   always_ff @(posedge clk) begin
-    if (header_state_q == HEADER_IDLE && run_step && sub_beat.header_done) begin
+    if (return_taken) begin
+      header_bhs_q     <= return_record.bhs;
+      header_session_q <= return_record.session;
+      header_digest_q  <= return_record.header_digest;
+      data_digest_q    <= return_record.data_digest;
+    end else if (header_state_q == HEADER_IDLE && run_step && sub_beat.header_done) begin
       request_q        <= header_request(bhs_next, sub_beat.conn, parse_state.session);
       header_bhs_q     <= bhs_next;
       header_session_q <= parse_state.session;
@@ -587,7 +608,11 @@ module cw_pdurx_check
       error_valid_q <= 1'b0;
       case (header_state_q)
         HEADER_IDLE: begin
-          if (data_failed) begin
+          if (return_taken) begin
+            header_state_q  <= HEADER_RESOLVE;
+            header_conn_q   <= return_conn;
+            header_parked_q <= return_record.header_parked;
+          end else if (data_failed) begin
             reject_resolve_q <= 1'b0;
             header_state_q   <= HEADER_REJECT;
           end else if (run_step && sub_beat.header_done) begin
@@ -626,11 +651,7 @@ module cw_pdurx_check
             end
           end
         end
-        HEADER_FIRMWARE: begin
-          if (firmware_ready) begin
-            header_state_q <= HEADER_RESOLVE;
-          end
-        end
+        HEADER_FIRMWARE: header_state_q <= HEADER_IDLE;
         HEADER_RECORD: begin
           if (advance && place_owned) begin
             record_word_q <= record_word_q + 3'd1;
@@ -671,6 +692,11 @@ module cw_pdurx_check
   // Hold the header's data
   always_ff @(posedge clk) begin
     case (header_state_q)
+      HEADER_IDLE: begin
+        if (return_taken) begin
+          resolve_q <= returned_answer;
+        end
+      end
       HEADER_DECODE: begin
         resolve_q <= local_answer;
         error_q   <= header_error;
@@ -746,20 +772,22 @@ module cw_pdurx_check
   assign error_valid    = error_valid_q;
   assign error          = error_q;
 
-  // Hand the header of an immediate request without data to firmware
+  // Park the header of an immediate request without data until fw has room, so the dispatch
+  // goes on with other connections. It comes back here once fw has taken it and is then resolved
+  // or released like any answer.
   always_comb begin
-    firmware         = '0;
-    firmware.conn    = header_conn_q;
-    firmware.session = header_session_q;
-    firmware.bhs     = header_bhs_q;
-    unique case (opcode)
-      6'(OP_TMF_REQ): firmware.kind = EXC_TMF;
-      6'(OP_LOGOUT_REQ): firmware.kind = EXC_LOGOUT;
-      default: firmware.kind = EXC_TEXT;
-    endcase
+    park_record               = '0;
+    park_record.header_parked = header_parked_q;
+    park_record.header_digest = header_digest_q;
+    park_record.data_digest   = data_digest_q;
+    park_record.session       = header_session_q;
+    park_record.task_index    = resolve_q.task_index;
+    park_record.bhs           = header_bhs_q;
   end
 
-  assign firmware_valid = header_state_q == HEADER_FIRMWARE;
+  assign park_valid   = header_state_q == HEADER_FIRMWARE;
+  assign park_conn    = header_conn_q;
+  assign return_taken = header_state_q == HEADER_IDLE && return_valid && !return_cancel;
   assign busy           = header_state_q != HEADER_IDLE || item_valid_q || error_valid_q;
 
 endmodule

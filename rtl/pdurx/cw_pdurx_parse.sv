@@ -23,6 +23,7 @@ module cw_pdurx_parse
     output logic                         context_pop,
     input  logic                         stop_valid,
     input  conn_t                        stop_conn,
+    input  logic         [ConnCount-1:0] firmware_parked,
     output logic                         stop_taken,
     input  logic                         resolve_valid,
     input  resolve_t                     resolve,
@@ -96,9 +97,16 @@ module cw_pdurx_parse
   logic take_beat;
 
   // A stop or a new chunk of a connection whose header is still at task waits for the answer,
-  // while chunks of other connections go on
+  // while chunks of other connections go on. A stop of a connection whose request waits for fw
+  // is taken at once and drops the request.
+  logic [ConnCount-1:0] stop_blocked;
+  logic                 stop_in_wait;
+
+  assign stop_blocked = waiting_q & ~firmware_parked;
+  assign stop_in_wait = mode_q == MODE_WAIT && state_q.conn == stop_conn;
   assign take_resolve = mode_q == MODE_WAIT && resolve_valid;
-  assign take_stop = mode_q != MODE_WAIT && stop_valid && !waiting_q[stop_conn];
+  assign take_stop = !take_resolve && stop_valid && !stop_blocked[stop_conn] &&
+      !(stop_in_wait && !firmware_parked[stop_conn]);
   assign take_beat = mode_q != MODE_WAIT && !take_stop && head_valid &&
       (mode_q == MODE_RUN || (context_valid && !waiting_q[head.conn]));
 
@@ -341,7 +349,7 @@ module cw_pdurx_parse
       parked_q       <= 1'b0;
       state_q        <= '0;
       sub_valid_q    <= 1'b0;
-    end else if (release_valid && parked_q) begin
+    end else if (release_valid && parked_q && state_q.conn == release_conn) begin
       // Apply the answer to the parked state as well when no other chunk was read since, so a
       // chunk that continues the connection needs no context read. The release holds this stage.
       state_q  <= resolve_state;
@@ -357,8 +365,11 @@ module cw_pdurx_parse
         end
       end else if (take_stop) begin
         sub_valid_q <= 1'b1;
-        if (mode_q == MODE_RUN && state_q.conn == stop_conn) begin
+        if (mode_q != MODE_IDLE && state_q.conn == stop_conn) begin
           state_q.phase <= PARSE_STOPPED;
+        end
+        if (stop_in_wait) begin
+          mode_q <= MODE_RUN;
         end
       end else if (take_beat) begin
         state_q        <= beat_state;
@@ -409,6 +420,9 @@ module cw_pdurx_parse
     end else begin
       if (release_valid) begin
         waiting_q[release_conn] <= 1'b0;
+      end
+      if (stop_taken) begin
+        waiting_q[stop_conn] <= 1'b0;
       end
       if (park) begin
         waiting_q[head.conn] <= 1'b1;

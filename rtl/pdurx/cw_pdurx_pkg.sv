@@ -119,6 +119,16 @@ package cw_pdurx_pkg;
     logic            end_wanted;
   } resolve_t;
 
+  // Immediate request without data that waits for fw, check stage to the park
+  typedef struct packed {
+    logic                header_parked;
+    logic                header_digest;
+    logic                data_digest;
+    sess_t               session;
+    task_t               task_index;
+    logic [BhsWidth-1:0] bhs;
+  } park_record_t;
+
   // Read a big-endian field of a BHS held in wire order
   function automatic logic [31:0] bhs_word(logic [BhsWidth-1:0] bhs, int unsigned first_byte);
     return {
