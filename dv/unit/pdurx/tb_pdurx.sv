@@ -1791,6 +1791,142 @@ module tb_pdurx;
              cycle, checked_requests, checked_stops, checked_firmware);
   endtask
 
+  // Build an immediate request without data that task hands to firmware
+  function automatic pdu_c firmware_request(int conn, int opcode);
+    pdu_c pdu;
+    do begin
+      int mark = streams[conn].size();
+      pdu = make_pdu(conn, 1'b0, opcode, 0, 0);
+      if (!pdu.bhs[0][6]) while (streams[conn].size() > mark) void'(streams[conn].pop_back());
+    end while (!pdu.bhs[0][6]);
+    pdu.verdict_given = 1'b1;
+    pdu.wanted_verdict = HDR_HEADER_TO_FIRMWARE;
+    pdu.firmware_wanted = 1'b1;
+    return pdu;
+  endfunction
+
+  // Tell whether every PDU of a connection has been answered and ended
+  function automatic bit connection_done(int conn);
+    foreach (conn_pdus[conn][index]) begin
+      pdu_c pdu = conn_pdus[conn][index];
+      if (pdu.errors.size() != 0 || (pdu.needs_request && !pdu.answered)) return 1'b0;
+    end
+    while (end_ptr[conn] < conn_pdus[conn].size() && !conn_pdus[conn][end_ptr[conn]].end_wanted)
+    end_ptr[conn]++;
+    return end_ptr[conn] >= conn_pdus[conn].size();
+  endfunction
+
+  // Park requests of two connections while the exception queue stays full. Data-Out of a third
+  // connection and commands of a fourth must flow past them, a stop of a parked connection must
+  // drop its request and be reported, and an open behind that stop and a later update must
+  // complete, all before firmware pops anything.
+  task automatic firmware_parked_phase();
+    int     parked_conns[2] = '{0, 2};
+    int     data_conn = 1;
+    int     command_conn = 3;
+    int     limit = 4000;
+    int     first;
+    longint started;
+    pdu_c   dropped;
+    chunk_t chunk;
+    fresh_connections();
+    clear_traffic();
+    firmware_held = 1'b1;
+
+    // Queue one request on each parked connection, each ending its chunk
+    chunk.timed = 1'b0;
+    foreach (parked_conns[index]) begin
+      int conn = parked_conns[index];
+      pdu_c pdu = firmware_request(conn, index == 0 ? int'(OP_TMF_REQ) : int'(OP_TEXT_REQ));
+      conn_pdus[conn].push_back(pdu);
+      chunk.conn  = conn;
+      chunk.bytes = streams[conn];
+      chunks.push_back(chunk);
+    end
+    dropped = conn_pdus[parked_conns[0]][0];
+
+    // Follow with Data-Out and commands in chunks that alternate between the two connections
+    for (int index = 0; index < 12; index++) begin
+      conn_pdus[data_conn].push_back(
+          make_pdu(data_conn, 1'b0, int'(OP_DATA_OUT), 1 + int'($urandom % 1500)));
+      conn_pdus[command_conn].push_back(
+          make_pdu(command_conn, 1'b0, int'(OP_SCSI_CMD), chance(50) ? int'($urandom % 1000) : 0));
+    end
+    first = 0;
+    while (first < streams[data_conn].size() || first < streams[command_conn].size()) begin
+      for (int pick = 0; pick < 2; pick++) begin
+        int conn = pick == 0 ? data_conn : command_conn;
+        if (first >= streams[conn].size()) continue;
+        chunk.conn = conn;
+        chunk.bytes.delete();
+        for (int position = first; position < first + 300 && position < streams[conn].size();
+             position++)
+        chunk.bytes.push_back(streams[conn][position]);
+        chunks.push_back(chunk);
+      end
+      first += 300;
+    end
+    $display("[%0d] %0d chunks queued, requests parked on connections %0d and %0d", cycle,
+             chunks.size(), parked_conns[0], parked_conns[1]);
+
+    // Every PDU of the flowing connections must end while firmware pops nothing
+    started = cycle;
+    while (!connection_done(data_conn) || !connection_done(command_conn) || chunks.size() != 0)
+    begin
+      @(negedge clk);
+      if (cycle - started > longint'(limit))
+        fail($sformatf("traffic behind the parked requests not done in %0d cycles, waiting for %s",
+                       limit, waiting_for()));
+    end
+    if (!fw_header.valid) fail("no parked request offered to firmware");
+    foreach (parked_conns[index])
+    if (conn_pdus[parked_conns[index]][0].firmware_seen || !conn_pdus[parked_conns[index]][0].answered)
+      fail($sformatf("request of connection %0d not parked", parked_conns[index]));
+    $display("[%0d] %0d PDUs of connections %0d and %0d ended past the parked requests", cycle,
+             conn_pdus[data_conn].size() + conn_pdus[command_conn].size(), data_conn,
+             command_conn);
+
+    // Stop a parked connection, which drops its request, and reopen it behind the stop
+    dropped.firmware_wanted = 1'b0;
+    dropped.end_wanted = 1'b0;
+    send_command_within(1'b1, CONN_STOP, parked_conns[0], 1000);
+    send_command_within(1'b0, CONN_OPEN, parked_conns[0], 1000);
+    started = cycle;
+    while (stop_pending[parked_conns[0]]) begin
+      @(negedge clk);
+      if (cycle - started > longint'(limit))
+        fail($sformatf("stop of parked connection %0d not reported in %0d cycles",
+                       parked_conns[0], limit));
+    end
+    $display("[%0d] stop of parked connection %0d reported in %0d cycles", cycle, parked_conns[0],
+             cycle - started);
+    conn_closed[parked_conns[0]] = 1'b0;
+
+    // An update is taken only once the open is done
+    conn_hd[command_conn] = !conn_hd[command_conn];
+    conn_session[command_conn] = conn_session[command_conn] + 1'b1;
+    config_memory[command_conn].header_digest = conn_hd[command_conn];
+    config_memory[command_conn].session = conn_session[command_conn];
+    send_command_within(1'b0, CONN_UPDATE, command_conn, 1000);
+    repeat (200) @(negedge clk);
+    if (context_memory[command_conn].header_digest != conn_hd[command_conn] ||
+        context_memory[command_conn].session != conn_session[command_conn])
+      fail("CONN_UPDATE not applied while requests are parked");
+    if (context_memory[parked_conns[0]].phase != PARSE_BHS ||
+        context_memory[parked_conns[0]].remaining != pdu_len_t'(BhsBytes))
+      fail($sformatf("connection %0d not opened afresh behind its stop", parked_conns[0]));
+    if (checked_firmware != 0) fail("a request reached firmware while the queue was full");
+    $display("[%0d] open and update done while the exception queue is full", cycle);
+
+    // Pop the queue: only the request of the connection that was not stopped may come
+    firmware_held = 1'b0;
+    wait_phase(10);
+    if (checked_firmware != 1) fail($sformatf("%0d requests reached firmware, 1 expected",
+                                              checked_firmware));
+    $display("[%0d] firmware parked phase done: %0d requests, %0d ends, %0d stops", cycle,
+             checked_requests, checked_ends, checked_stops);
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("pdus=%d", pdus_per_conn)) pdus_per_conn = 20;
@@ -1823,6 +1959,11 @@ module tb_pdurx;
     end
     if ($test$plusargs("overlap")) begin
       overlap_phase();
+      $display("TEST PASSED");
+      $finish;
+    end
+    if ($test$plusargs("firmware_parked")) begin
+      firmware_parked_phase();
       $display("TEST PASSED");
       $finish;
     end
