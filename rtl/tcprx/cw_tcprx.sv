@@ -709,6 +709,7 @@ module cw_tcprx
   fs_read_data_t       dram_beat;
   logic                dram_first;
   logic          [3:0] dram_offset;
+  logic                drain_want;
   logic                drain_valid;
   logic                drain_ready;
   rx_chunk_t           drain_beat;
@@ -725,6 +726,8 @@ module cw_tcprx
       .reassembly_shift(reassembly_shift_q),
       .hold            (rx_hold_q),
       .quiet_wait      (quiet_wait_q),
+      .commit_conn     (decide_result.conn),
+      .stop_push       (commit && decide_result.needs_quiet),
       .job_push        (commit && decide_result.send_job && !shed),
       .job_room        (job_room),
       .job             (decide_result.job),
@@ -743,6 +746,8 @@ module cw_tcprx
       .write_push      (write_push),
       .write_room      (write_room),
       .write_piece     (write_piece),
+      .chunk_open      (rx_chunk.ready),
+      .drain_want      (drain_want),
       .drain_valid     (drain_valid),
       .drain_ready     (drain_ready),
       .drain_beat      (drain_beat),
@@ -777,6 +782,7 @@ module cw_tcprx
       .dram_beat    (dram_beat),
       .dram_first   (dram_first),
       .dram_offset  (dram_offset),
+      .drain_want   (drain_want),
       .drain_valid  (drain_valid),
       .drain_ready  (drain_ready),
       .drain_beat   (drain_beat),

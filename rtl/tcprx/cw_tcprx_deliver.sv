@@ -33,6 +33,7 @@ module cw_tcprx_deliver
     output logic          [3:0] dram_offset,
 
     // Drain chunks from DRAM
+    input  logic      drain_want,
     input  logic      drain_valid,
     output logic      drain_ready,
     input  rx_chunk_t drain_beat,
@@ -210,11 +211,12 @@ module cw_tcprx_deliver
   logic                     pick_drain;
   logic                     chunk_take;
 
-  // A presented beat keeps its source until the chunk's last beat is taken
+  // A presented beat keeps its source until the chunk's last beat is taken. The drain offers a
+  // first beat only while rx_chunk is ready, so its turn is given on the beat it wants to send.
   always_comb begin
     if (locked_q) begin
       pick_drain = owner_drain_q;
-    end else if (drain_valid && (!store_valid || passed_q == PatienceWidth'(DrainPatience))) begin
+    end else if (drain_want && (!store_valid || passed_q == PatienceWidth'(DrainPatience))) begin
       pick_drain = 1'b1;
     end else begin
       pick_drain = 1'b0;
@@ -241,7 +243,7 @@ module cw_tcprx_deliver
       if (chunk_take && rx_chunk.data.last) begin
         if (pick_drain) begin
           passed_q <= '0;
-        end else if (drain_valid && passed_q != PatienceWidth'(DrainPatience)) begin
+        end else if (drain_want && passed_q != PatienceWidth'(DrainPatience)) begin
           passed_q <= passed_q + 1'b1;
         end
       end

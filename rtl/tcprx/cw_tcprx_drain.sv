@@ -14,6 +14,11 @@ module cw_tcprx_drain
     input logic                 quiet_wait,
     input logic                 open_full,
 
+    // Stop of a connection at commit, and the raw ready of rx_chunk
+    input logic  stop_push,
+    input conn_t stop_conn,
+    input logic  chunk_open,
+
     input  logic          extent_push,
     output logic          extent_room,
     output logic          extent_merge,
@@ -24,20 +29,24 @@ module cw_tcprx_drain
 
     cw_dma_rd_if.client dma_rd,
 
+    output logic      chunk_want,
     output logic      chunk_valid,
     input  logic      chunk_ready,
     output rx_chunk_t chunk,
+    output logic      started,
+    output conn_t     started_conn,
 
     output logic    report_valid,
     input  logic    report_ready,
     output report_t report,
     output logic    extent_lost,
+    output logic [1:0] extent_dropped,
 
-    output logic idle,
     output logic busy
 );
 
   localparam int PieceDepth = 4;
+  localparam int unsigned PieceSlots = PieceDepth;
   localparam int HoldWait = 16384;
   localparam int HoldWaitWidth = $clog2(HoldWait);
   localparam logic [HoldWaitWidth-1:0] HoldWaitLast = HoldWaitWidth'(HoldWait - 1);
@@ -70,6 +79,11 @@ module cw_tcprx_drain
   extent_entry_t                             head;
   logic                                      head_valid;
   logic                                      load;
+  logic                                      shift;
+  logic          [          ExtentDepth-1:0] dead_q;
+  logic                                      head_dead;
+  logic                                      active_dead;
+  logic                                      load_dead;
   logic          [$clog2(ExtentDepth+1)-1:0] extent_count;
   logic          [$clog2(ExtentDepth+1)-1:0] tail;
   logic          [          ExtentDepth-1:0] merge_hit;
@@ -82,7 +96,12 @@ module cw_tcprx_drain
   // Count down the older jobs of every waiting extent as they finish
   assign head = queue_q[0];
   assign head_valid = extent_count != '0;
-  assign tail = extent_count - ($clog2(ExtentDepth + 1))'(load);
+  assign tail = extent_count - ($clog2(ExtentDepth + 1))'(shift);
+
+  // Drop the extents of a stopped connection from the head without reading them, and give their
+  // report places back
+  assign head_dead = head_valid && dead_q[0];
+  assign shift = load || head_dead;
 
   // Find a waiting extent that the new one continues. The head is grown only while its connection
   // is held, because it cannot start then. Otherwise every segment would raise its job counts again
@@ -90,7 +109,8 @@ module cw_tcprx_drain
   always_comb begin
     for (int unsigned entry = 0; entry < ExtentDepth; entry++) begin
       merge_hit[entry] = ($clog2(ExtentDepth + 1))'(entry) < extent_count &&
-          (entry > 32'(load) || (entry == 0 && head_known_q && head_hold_q && !hold_pass)) &&
+          !dead_q[entry] &&
+          (entry > 32'(shift) || (entry == 0 && head_known_q && head_hold_q && !hold_pass)) &&
           queue_q[entry].extent.conn == extent.extent.conn &&
           queue_q[entry].extent.stop == extent.extent.start;
     end
@@ -116,8 +136,8 @@ module cw_tcprx_drain
     for (int unsigned entry = 0; entry < ExtentDepth; entry++) begin
       extent_entry_t moved;
       logic          grown;
-      moved = (load && entry + 1 < ExtentDepth) ? queue_q[entry+1] : queue_q[entry];
-      grown = (load && entry + 1 < ExtentDepth) ? merge_hit[entry+1] : merge_hit[entry];
+      moved = (shift && entry + 1 < ExtentDepth) ? queue_q[entry+1] : queue_q[entry];
+      grown = (shift && entry + 1 < ExtentDepth) ? merge_hit[entry+1] : merge_hit[entry];
       if (deliver_done && moved.deliver_wait != '0) moved.deliver_wait = moved.deliver_wait - 1'b1;
       if (write_done && moved.write_wait != '0) moved.write_wait = moved.write_wait - 1'b1;
       if (extent_push && extent_merge && grown) begin
@@ -127,6 +147,20 @@ module cw_tcprx_drain
       end
       if (append && ($clog2(ExtentDepth + 1))'(entry) == tail) moved = extent;
       queue_q[entry] <= moved;
+    end
+  end
+
+  // Mark the waiting extents of a stopped connection
+  always_ff @(posedge clk) begin
+    for (int unsigned entry = 0; entry < ExtentDepth; entry++) begin
+      conn_t moved_conn;
+      logic  dead;
+      moved_conn = (shift && entry + 1 < ExtentDepth) ? queue_q[entry+1].extent.conn :
+          queue_q[entry].extent.conn;
+      dead = (shift && entry + 1 < ExtentDepth) ? dead_q[entry+1] : dead_q[entry];
+      if (stop_push && moved_conn == stop_conn) dead = 1'b1;
+      if (append && ($clog2(ExtentDepth + 1))'(entry) == tail) dead = 1'b0;
+      dead_q[entry] <= rst_n && dead;
     end
   end
 
@@ -163,7 +197,7 @@ module cw_tcprx_drain
       drain_hold_q <= 1'b0;
     end else begin
       head_hold_q  <= hold[head.extent.conn] && !quiet_wait;
-      head_known_q <= !(load || (append && tail == '0));
+      head_known_q <= !(shift || (append && tail == '0));
       drain_hold_q <= hold[hold_conn] && !quiet_wait;
     end
   end
@@ -175,12 +209,12 @@ module cw_tcprx_drain
 
   assign hold_pass = hold_wait_q == HoldWaitLast;
   assign hold_stall = active_q ? drain_hold_q :
-      head_valid && head_known_q && head_hold_q && head.deliver_wait == '0 && head.write_wait == '0;
+      head_valid && !head_dead && head_known_q && head_hold_q && head.deliver_wait == '0 && head.write_wait == '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       hold_wait_q <= '0;
-    end else if (load || issue || !hold_stall) begin
+    end else if (shift || issue || !hold_stall) begin
       hold_wait_q <= '0;
     end else if (!hold_pass) begin
       hold_wait_q <= hold_wait_q + 1'b1;
@@ -188,21 +222,23 @@ module cw_tcprx_drain
   end
 
   // Start no extent of a held connection, and issue no new piece while the active one is held
-  assign load = head_valid && !active_q && head.deliver_wait == '0 && head.write_wait == '0 &&
-      head_known_q && (!head_hold_q || hold_pass);
+  assign load = head_valid && !head_dead && !active_q && head.deliver_wait == '0 &&
+      head.write_wait == '0 && head_known_q && (!head_hold_q || hold_pass);
   assign mask = (seq_t'(1) << reassembly_shift) - 1'b1;
   assign to_boundary = PieceLenWidth'(PieceBytes) - PieceLenWidth'(cursor_q[7:0]);
   assign piece_last = remaining_q <= seq_t'(to_boundary);
   assign piece_len = piece_last ? remaining_q[PieceLenWidth-1:0] : to_boundary;
-  assign issue = active_q && (!drain_hold_q || hold_pass) && (!request_valid_q || dma_rd.req_ready) &&
-      in_room && out_room;
+  assign active_dead = active_q && stop_push && conn_q == stop_conn;
+  assign load_dead = load && stop_push && head.extent.conn == stop_conn;
+  assign issue = active_q && !active_dead && (!drain_hold_q || hold_pass) &&
+      (!request_valid_q || dma_rd.req_ready) && in_room && out_room;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       active_q <= 1'b0;
     end else if (load) begin
-      active_q <= 1'b1;
-    end else if (issue && piece_last) begin
+      active_q <= !load_dead;
+    end else if ((issue && piece_last) || active_dead) begin
       active_q <= 1'b0;
     end
   end
@@ -262,6 +298,11 @@ module cw_tcprx_drain
   logic                                  out_valid;
   logic                                  out_pop;
   logic       [$clog2(PieceDepth+1)-1:0] out_count;
+  logic       [ $clog2(PieceDepth)-1:0]  mark_write_q;
+  logic       [ $clog2(PieceDepth)-1:0]  mark_read_q;
+  conn_t      [         PieceDepth-1:0]  mark_conn_q;
+  logic       [         PieceDepth-1:0]  discard_q;
+  logic                                  out_discard;
 
   cw_fifo #(
       .Width($bits(in_piece_t)),
@@ -293,6 +334,31 @@ module cw_tcprx_drain
       .count     (out_count)
   );
 
+  // Mark the issued pieces of a stopped connection, so their beats are read from dma and dropped.
+  // A slot past the queue's end may be marked too, because a push clears it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mark_write_q <= '0;
+      mark_read_q  <= '0;
+    end else begin
+      if (issue) mark_write_q <= mark_write_q + 1'b1;
+      if (out_pop) mark_read_q <= mark_read_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned slot = 0; slot < PieceSlots; slot++) begin
+      if (issue && mark_write_q == ($clog2(PieceDepth))'(slot)) begin
+        mark_conn_q[slot] <= conn_q;
+        discard_q[slot]   <= 1'b0;
+      end else if (stop_push && mark_conn_q[slot] == stop_conn) begin
+        discard_q[slot] <= 1'b1;
+      end
+    end
+  end
+
+  assign out_discard = discard_q[mark_read_q];
+
   logic                                      failed_q;
   logic                                      beat_failed;
   logic                                      status_valid;
@@ -312,6 +378,8 @@ module cw_tcprx_drain
   logic      [                     4:0]      in_bytes;
   logic      [                     3:0]      skip;
   logic                                      emit;
+  logic                                      sink;
+  logic                                      chunk_ready_out;
   logic                                      take;
   logic      [       PositionWidth-1:0]      fill_after_out;
   logic      [         BufferBytes-1:0][7:0] buffer_after_out;
@@ -328,10 +396,17 @@ module cw_tcprx_drain
     if (PieceLenWidth'(in_bytes) > in_left) in_bytes = in_left[4:0];
   end
 
-  assign chunk_valid = out_valid && status_valid && !status_failed && out_left != '0 &&
-      fill_q >= PositionWidth'(out_bytes) &&
+  // Offer the first beat of a chunk only while rx_chunk is ready, so a beat that is offered is
+  // taken at once and a stop never finds a beat of its connection waiting on the port. No beat is
+  // offered in the cycle a stop of its connection commits.
+  assign chunk_ready_out = out_valid && status_valid && !status_failed && out_left != '0 &&
+      fill_q >= PositionWidth'(out_bytes);
+  assign chunk_want = chunk_ready_out && !out_discard &&
       (report_ready || !out_head.extent_last || out_left > PieceLenWidth'(LaneBytes));
-  assign emit = chunk_valid && chunk_ready;
+  assign chunk_valid = chunk_want && (out_started_q || chunk_open) &&
+      !(stop_push && out_head.conn == stop_conn);
+  assign sink = chunk_ready_out && out_discard;
+  assign emit = (chunk_valid && chunk_ready) || sink;
   // Zero the lanes past the end so a held beat stays the same while the next piece arrives
   assign out_keep = mac_keep_t'((9'd1 << out_bytes) - 1'b1);
   always_comb begin
@@ -426,9 +501,16 @@ module cw_tcprx_drain
   end
 
   // Report the new delivery pointer once the extent's last byte is out
-  assign report_valid = out_pop && out_head.extent_last && !skip_piece;
+  assign report_valid = out_pop && out_head.extent_last && !skip_piece && !out_discard;
   assign report = '{conn: out_head.conn, deliver_ptr: out_head.stop};
-  assign extent_lost = out_pop && out_head.extent_last && skip_piece;
+  assign extent_lost = out_pop && out_head.extent_last && (skip_piece || out_discard);
+  assign extent_dropped = 2'(head_dead) + 2'(active_dead) + 2'(load_dead);
+
+  // A chunk that pdurx has begun to take is finished, so a stop of its connection waits for it
+  assign started = out_started_q;
+  assign started_conn = out_head.conn;
+
+  logic idle;
 
   assign idle = extent_count == '0 && !active_q && out_count == '0 && !request_valid_q;
   assign busy = !idle || in_count != '0 || fill_q != '0 || status_count != '0;

@@ -14,6 +14,10 @@ module cw_tcprx_reassembly
     input logic [ConnCount-1:0] hold,
     input logic                 quiet_wait,
 
+    // Connection of the item at commit, and its stop
+    input conn_t commit_conn,
+    input logic  stop_push,
+
     // Jobs and extents from the commit stage
     input  logic    job_push,
     output logic    job_room,
@@ -39,6 +43,8 @@ module cw_tcprx_reassembly
     input  write_piece_t write_piece,
 
     // Drain chunks and reports
+    input  logic      chunk_open,
+    output logic      drain_want,
     output logic      drain_valid,
     input  logic      drain_ready,
     output rx_chunk_t drain_beat,
@@ -67,6 +73,7 @@ module cw_tcprx_reassembly
   logic                          extent_room;
   logic                          extent_merge;
   logic                          extent_lost;
+  logic          [          1:0] extent_dropped;
   logic                          open_full;
 
   // Count the jobs still open, deliveries until their last beat leaves and
@@ -95,7 +102,7 @@ module cw_tcprx_reassembly
       extents_open_q <= '0;
     end else begin
       extents_open_q <= extents_open_q + OpenWidth'(extent_push && !extent_merge) -
-          OpenWidth'(report_take) - OpenWidth'(extent_lost);
+          OpenWidth'(report_take) - OpenWidth'(extent_lost) - OpenWidth'(extent_dropped);
     end
   end
 
@@ -108,8 +115,9 @@ module cw_tcprx_reassembly
   // --------------------------------------------------------------------------
   logic expand_busy;
   logic write_busy;
-  logic drain_idle;
-  logic drain_busy;
+  logic  drain_busy;
+  logic  drain_started;
+  conn_t started_conn;
 
   cw_tcprx_expand u_expand (
       .clk             (clk),
@@ -149,6 +157,9 @@ module cw_tcprx_reassembly
       .hold            (hold),
       .quiet_wait      (quiet_wait),
       .open_full       (open_full),
+      .stop_push       (stop_push),
+      .stop_conn       (commit_conn),
+      .chunk_open      (chunk_open),
       .extent_push     (extent_push),
       .extent_room     (extent_room),
       .extent_merge    (extent_merge),
@@ -156,19 +167,23 @@ module cw_tcprx_reassembly
       .deliver_done    (deliver_done),
       .write_done      (write_done),
       .dma_rd          (dma_rd),
+      .chunk_want      (drain_want),
       .chunk_valid     (drain_valid),
       .chunk_ready     (drain_ready),
       .chunk           (drain_beat),
+      .started         (drain_started),
+      .started_conn    (started_conn),
       .report_valid    (report_push),
       .report_ready    (report_room),
       .report          (report_entry),
       .extent_lost     (extent_lost),
-      .idle            (drain_idle),
+      .extent_dropped  (extent_dropped),
       .busy            (drain_busy)
   );
 
-  // A connection stops only with every reassembly write done and the drain idle
-  assign quiet = write_open_q == '0 && drain_idle;
+  // A connection stops once every reassembly write is done and no chunk of it is half sent. Its
+  // extents and issued pieces are dropped at the stop, so other drains are not waited for.
+  assign quiet = write_open_q == '0 && !(drain_started && started_conn == commit_conn);
 
   assign busy = expand_busy || write_busy || drain_busy || write_open_q != '0 ||
       deliver_open_q != '0;
