@@ -258,7 +258,11 @@ least 256 bytes (``reassembly_shift`` of 8 or more).
 
 ``rx_chunk`` changes source only between chunks. A frame store chunk goes
 first, but a drain chunk that has waited behind four frame store chunks is
-sent next, so neither side starves. When the last byte of an extent has been
+sent next, so neither side starves. The drain offers the first beat of a chunk
+only in a cycle in which ``rx_chunk.ready`` is high, so that beat is taken in
+the cycle it is offered and no drain chunk waits on the port before it has
+begun. pdurx raises ``ready`` without looking at ``valid``, which this relies
+on. When the last byte of an extent has been
 taken, a report carries the extent's end back into the pipeline. The report
 sets ``deliver_ptr``, moves the right edge as described above, and clears
 ``drain_active`` once ``deliver_ptr`` equals ``rcv_nxt``. Until then new
@@ -278,8 +282,8 @@ and nothing to join waits at commit.
 
 Every open extent holds a place in the eight-entry report queue, which is
 checked at commit, so a report never waits for room. A place is given back when
-its report enters the pipeline, or when the extent is discarded after a failed
-drain read.
+its report enters the pipeline, when the extent is discarded after a failed
+drain read, or when it is dropped at a stop of its connection.
 
 The unit cannot wait on itself. A report can always enter, because the
 fourth place in flight is kept for it and every other entry condition depends
@@ -339,13 +343,11 @@ runs one extent at a time.
 
 The hold is only a hint. Whatever its value and whenever it changes, pdurx
 receives the same bytes of every connection in the same order, and only the
-timing differs. Two rules bound it:
-
-- A stop, RST or open that waits at commit for the drain to go quiet makes
-  the drain ignore every hold until it has committed.
-- After the hold has stopped the drain for 16,384 cycles, one piece (or the
-  start of an extent) is let through, and the count starts again. So a hold
-  that is never dropped cannot stop a connection for good, whatever raises it.
+timing differs. After the hold has stopped the drain for 16,384 cycles, one
+piece (or the start of an extent) is let through, and the count starts again.
+So a hold that is never dropped cannot stop a connection for good, whatever
+raises it. A stop never waits for a held extent, because it drops the extents
+of its own connection and does not wait for those of others.
 
 The bit is registered at the unit's entry. The decision pipeline takes it into
 stage 2 from that register, indexed by the item's registered connection, and
@@ -361,33 +363,53 @@ Event                                        Outcome
 ============================================ =====================================================
 FIN beyond ``rcv_nxt``, above a hole or      ignored, the data is stored or delivered, a forced or
 behind a drain                               immediate ACK is sent as for any such segment
-RST with SEG.SEQ = ``rcv_nxt`` while holes   commits only after every reassembly write of the unit
-are open                                     has completed and the drain is idle, so the bytes
-                                             below ``rcv_nxt`` are delivered first. The blocks are
-                                             discarded, ``ooo_count`` and ``drain_active`` are
-                                             cleared and the state becomes DOWN
-CONN_DROP, CONN_STOP or CONN_CLOSE while a   the same wait at commit, so the connection is written
-write or drain is outstanding                down only after every DRAM write has completed and no
-                                             drain read is outstanding. A report that arrives
-                                             afterwards finds the connection down and changes
-                                             nothing
+RST with SEG.SEQ = ``rcv_nxt`` while holes   commits once every reassembly write of the unit has
+are open or a drain runs                     completed and no chunk of the connection is half sent
+                                             (see below). The blocks are discarded, ``ooo_count``
+                                             and ``drain_active`` are cleared, the connection's
+                                             extents and drain pieces are dropped and the state
+                                             becomes DOWN. Stream bytes below ``rcv_nxt`` that
+                                             have not reached pdurx are not delivered, as RFC
+                                             9293, section 3.10.7.4, flushes the queues on a reset
+CONN_DROP, CONN_STOP or CONN_CLOSE while a   the same wait and the same drop at commit. A report
+write or drain is outstanding                that arrives afterwards finds the connection down and
+                                             changes nothing
 CONN_OPEN                                    accepted only when no report is queued or in flight.
-                                             It waits at commit like a stop only when the connection
-                                             is ESTABLISHED or CLOSE-WAIT. In any other state the
-                                             connection has no write or extent left, because every
-                                             way into that state waited at commit, and a segment of
-                                             a connection in that state starts neither
+                                             It waits and drops at commit like a stop only when the
+                                             connection is ESTABLISHED or CLOSE-WAIT. In any other
+                                             state the connection has no write, extent or piece
+                                             left to deliver, because every way into that state
+                                             waited and dropped at commit, and a segment of a
+                                             connection in that state starts neither
 reset in mid-drain or with writes open       the pipeline, the extents, pieces and reports are
                                              emptied. Bytes left in DRAM are never read, because
                                              every connection must be opened again, which clears
                                              the blocks
 ============================================ =====================================================
 
-The wait at commit is global (every write and every extent of the unit), which
-is simple and only delays the rare stop. Note that the drain waits for pdurx, so
-a stop or an exact RST holds the pipeline, and with it any open in the command
-register, for as long as pdurx holds ``rx_chunk``. CONN_FIN and CONN_UPDATE are
-still taken meanwhile.
+A stop does not wait for the drain. In the cycle it commits, the queued
+extents of its connection are marked and later leave the queue unread, an
+active extent of the connection issues no further piece, and the pieces of the
+connection already issued to dma are marked. Their beats are still taken from
+dma, because the read client is shared with fw, and are dropped in the
+unpacker, so no byte of the connection from DRAM reaches ``rx_chunk`` from the
+cycle of the stop on. Frame store chunks of the connection that committed
+before the stop are still delivered. Dropped extents and pieces raise no report and give their report
+places back. pdurx drops the chunks of a stopped connection in any case
+(PDU receive, section Connection commands). The marks are taken by
+connection at the stop, so a piece of the connection issued after a later
+CONN_OPEN is delivered.
+
+Two waits remain at commit, and both are short. Every reassembly write of the
+unit must have completed, so no DMA write of the connection is open when it is
+written down. A write, however, leaves only when its frame store read does, and
+that read queues behind the frame store reads of direct chunks, so a stop can
+still wait for pdurx to take the direct chunks committed before it. A chunk of
+the connection that pdurx has begun to take is finished first, because pdurx
+parses a chunk only as a whole. That is at most 31 beats, which only pdurx can
+take.
+
+CONN_FIN and CONN_UPDATE are taken in every case.
 
 Context
 ^^^^^^^
@@ -523,7 +545,10 @@ timer and firmware events are compared in order, and event bits in order per
 connection. Models of ctx, the frame store, the DMA ports (DRAM as a byte map,
 in-order completions, write strobes checked against the request) and every
 consumer apply random backpressure. A write-back that stops a connection fails
-the run if a DMA write or read of that connection is still open.
+the run if a DMA write of that connection is still open, and a drain beat of a
+connection on ``rx_chunk`` after the cycle its stop committed fails it too.
+The drain reports that were open at a stop may come or not, and each that
+comes must leave the stopped context unchanged.
 
 In the random runs the stimulus holds a connection's next segment until its
 drain has been reported, so the model can apply the report in order. The
@@ -575,7 +600,8 @@ report_wait      sixteen connections each close a hole with the drain reads held
 hold_steer       in-order segments of a held connection go to DRAM with no
                  chunk, the window shrinks and ``deliver_ptr`` stays, then the
                  extents drain in order after the hold. A stop of another
-                 connection then drains a held connection's extents
+                 connection then commits within 2,000 cycles while a held
+                 connection's extents wait, and they drain after the hold
 hold_mid_drain   the hold rises while an extent of 9,800 bytes drains: no piece
                  is issued after it takes effect and at most five pieces of
                  bytes arrive. Held on for 40,000 cycles it lets one to three
@@ -594,11 +620,19 @@ open_stalled     ``rx_chunk`` stopped for good with an extent queued, then an
                  connections must pass it, and CONN_UPDATE and CONN_FIN must be
                  taken within 1,000 cycles. Every byte comes out once
                  ``rx_chunk`` restarts
-update_stalled   the same with a stop waiting at commit for the drain and
-                 segments waiting at the entry: an open fills the command
+update_stalled   the same with a stop of another connection and segments
+                 offered at the entry: an open fills the command
                  register, and CONN_UPDATE and CONN_FIN must still be taken
-                 within 1,000 cycles, while the stop commits only after
-                 ``rx_chunk`` restarts
+                 within 1,000 cycles. The stop and the open must both have
+                 committed 1,000 cycles later, with ``rx_chunk`` still stopped
+stop_stalled     ``rx_chunk`` stopped for good while connection 0 drains an
+                 extent of 2,600 bytes and connection 1 has an extent queued
+                 behind it. A stop of connection 1, an open of it and a stop of
+                 connection 0 must each commit within 2,000 cycles, the last
+                 with drain reads of connection 0 still open. Connection 0 is
+                 opened again with a new extent queued behind the dropped
+                 pieces. Once ``rx_chunk`` restarts, only the bytes of the new
+                 openings may come out, and all of them must
 cut_ack          eight descriptors of cut frames with and without payload, in
                  order and ahead of a block, some with SACK blocks, must pass
                  their ACK fields on with the length as sent and without a

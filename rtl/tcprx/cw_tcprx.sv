@@ -534,7 +534,6 @@ module cw_tcprx
   logic                             shedding_q;
   logic                             shed;
   logic                             payload_room;
-  logic                             quiet_wait_q;
   logic                             release_room;
   logic                             deliver_busy;
   logic                             extent_ready;
@@ -579,14 +578,6 @@ module cw_tcprx
       (quiet || !decide_result.needs_quiet);
   assign commit = decide_valid && can_commit;
 
-  // Note a stop waiting for quiet, so the drain runs held connections and the stop never waits on them
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      quiet_wait_q <= 1'b0;
-    end else begin
-      quiet_wait_q <= decide_valid && decide_result.needs_quiet && !quiet;
-    end
-  end
   assign report_commit = commit && decide_result.report;
   assign side_pop = commit && !decide_result.command && !decide_result.report;
 
@@ -725,7 +716,6 @@ module cw_tcprx
       .reassembly_base (reassembly_base_q),
       .reassembly_shift(reassembly_shift_q),
       .hold            (rx_hold_q),
-      .quiet_wait      (quiet_wait_q),
       .commit_conn     (decide_result.conn),
       .stop_push       (commit && decide_result.needs_quiet),
       .job_push        (commit && decide_result.send_job && !shed),

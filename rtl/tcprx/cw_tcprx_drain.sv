@@ -11,7 +11,6 @@ module cw_tcprx_drain
     input logic  [4:0] reassembly_shift,
 
     input logic [ConnCount-1:0] hold,
-    input logic                 quiet_wait,
     input logic                 open_full,
 
     // Stop of a connection at commit, and the raw ready of rx_chunk
@@ -186,8 +185,7 @@ module cw_tcprx_drain
   logic                           drain_hold_q;
   conn_t                          hold_conn;
 
-  // Look up the hold of the head and of the active extent a cycle ahead, from flops. A stop that
-  // waits for the drain to go quiet overrides the hold, so it never waits on a held connection.
+  // Look up the hold of the head and of the active extent a cycle ahead, from flops
   assign hold_conn = active_q ? conn_q : head.extent.conn;
 
   always_ff @(posedge clk) begin
@@ -196,9 +194,9 @@ module cw_tcprx_drain
       head_known_q <= 1'b0;
       drain_hold_q <= 1'b0;
     end else begin
-      head_hold_q  <= hold[head.extent.conn] && !quiet_wait;
+      head_hold_q  <= hold[head.extent.conn];
       head_known_q <= !(shift || (append && tail == '0));
-      drain_hold_q <= hold[hold_conn] && !quiet_wait;
+      drain_hold_q <= hold[hold_conn];
     end
   end
 

@@ -10,9 +10,8 @@ module cw_tcprx_reassembly
     input addr_t       reassembly_base,
     input logic  [4:0] reassembly_shift,
 
-    // Receive hold by connection, and a stop waiting for quiet
+    // Receive hold by connection
     input logic [ConnCount-1:0] hold,
-    input logic                 quiet_wait,
 
     // Connection of the item at commit, and its stop
     input conn_t commit_conn,
@@ -155,7 +154,6 @@ module cw_tcprx_reassembly
       .reassembly_base (reassembly_base),
       .reassembly_shift(reassembly_shift),
       .hold            (hold),
-      .quiet_wait      (quiet_wait),
       .open_full       (open_full),
       .stop_push       (stop_push),
       .stop_conn       (commit_conn),

@@ -177,6 +177,8 @@ module tb_tcprx;
   int          checked_timers;
   int          checked_conn_events;
   int          checked_contexts;
+  int          stops_with_reads;
+  int          stopped_drain_bytes;
   int          checked_writes;
   int          stored_segments;
   int          drained_extents;
@@ -416,6 +418,11 @@ module tb_tcprx;
   conn_cfg_t   cfg_memory [ConnCount];
   view_t       expect_view[ConnCount] [$];
 
+  // Drain reports that a stop may leave behind, each a write-back of the stopped view
+  int          stale_reports[ConnCount];
+  view_t       stale_view   [ConnCount];
+  bit          stopped_at_commit[ConnCount];
+
   typedef struct {
     longint      due;
     tcp_rx_ctx_t data;
@@ -439,8 +446,20 @@ module tb_tcprx;
   endfunction
 
   // Compare every write-back with the model's view of the same item
+  function automatic bit view_matches(view_t view, tcp_rx_ctx_t data);
+    return data.state == view.state && data.rcv_nxt == view.rcv_nxt &&
+        data.rcv_adv == view.rcv_adv && data.ooo_count == view.ooo_count &&
+        data.drain_active == view.drain_active;
+  endfunction
+
   task automatic check_write(conn_t conn, tcp_rx_ctx_t data);
     view_t expected;
+    // Take a report that the stop dropped or let pass as optional
+    if (stale_reports[conn] != 0 && view_matches(stale_view[conn], data) &&
+        !(expect_view[conn].size() != 0 && view_matches(expect_view[conn][0], data))) begin
+      stale_reports[conn]--;
+      return;
+    end
     if (expect_view[conn].size() == 0)
       fail($sformatf("unexpected context write of connection %0d", conn));
     expected = expect_view[conn].pop_front();
@@ -480,17 +499,14 @@ module tb_tcprx;
       end
     end
 
-    // A connection stops only after its reassembly writes and drain reads have ended
+    // A connection stops only after its reassembly writes have ended. Its drain reads may still
+    // be open, and their bytes must never reach rx_chunk (see the chunk monitor).
     if (!(data.state inside {TCP_ESTABLISHED, TCP_CLOSE_WAIT}) &&
         rx_memory[conn].state inside {TCP_ESTABLISHED, TCP_CLOSE_WAIT}) begin
-      if (writes_open[conn] != 0 || reads_open[conn] != 0) begin
-        fail($sformatf(
-             "connection %0d stopped with %0d writes and %0d reads open",
-             conn,
-             writes_open[conn],
-             reads_open[conn]
-             ));
+      if (writes_open[conn] != 0) begin
+        fail($sformatf("connection %0d stopped with %0d writes open", conn, writes_open[conn]));
       end
+      if (reads_open[conn] != 0) stops_with_reads++;
     end
     checked_contexts++;
   endtask
@@ -694,6 +710,17 @@ module tb_tcprx;
   endtask
 
   task automatic expect_context(conn_t conn);
+    expect_view[conn].push_back(model_view(conn));
+  endtask
+
+  // A stop drops the connection's queued extents and issued drain pieces, so the reports still
+  // open at the stop may come or not
+  task automatic allow_stale_reports(conn_t conn, int count);
+    stale_reports[conn] += count;
+    stale_view[conn] = model_view(conn);
+  endtask
+
+  function automatic view_t model_view(conn_t conn);
     view_t view;
     view.state = model[conn].state;
     view.rcv_nxt = model[conn].rcv_nxt;
@@ -705,8 +732,8 @@ module tb_tcprx;
       view.ooo_blocks[block] = blocks[conn][block];
     end
     view.drain_active = model[conn].drain;
-    expect_view[conn].push_back(view);
-  endtask
+    return view;
+  endfunction
 
   function automatic void forget_blocks(conn_t conn);
     held[conn].delete();
@@ -872,10 +899,10 @@ module tb_tcprx;
     if (command.op inside {CONN_FIN, CONN_UPDATE}) return;
     expect_context(conn);
 
-    // A drain still running finishes first, and its report then finds the
-    // connection stopped and changes nothing
+    // A report of the drain may still come, and it then finds the connection stopped and changes
+    // nothing
     if (command.op inside {CONN_DROP, CONN_STOP, CONN_CLOSE}) begin
-      repeat (pending_reports[conn].size()) expect_context(conn);
+      allow_stale_reports(conn, pending_reports[conn].size());
       pending_reports[conn].delete();
     end
   endtask
@@ -1125,7 +1152,7 @@ module tb_tcprx;
     end
     model[conn] = peer;
     expect_context(conn);
-    repeat (ignored_reports) expect_context(conn);
+    if (ignored_reports != 0) allow_stale_reports(conn, ignored_reports);
     if (reports_at_once && !defer_reports[conn]) release_reports(conn_t'(conn));
   endtask
 
@@ -1177,10 +1204,21 @@ module tb_tcprx;
       event_out.ready <= 1'b0;
       drop.ready <= 1'b0;
     end else begin
+      // Follow the state each commit writes, so a stop counts from the cycle it commits
+      if (dut.commit && dut.decide_result.write_context) begin
+        stopped_at_commit[dut.decide_result.conn] = !(dut.decide_result.rx_context.state inside
+            {TCP_ESTABLISHED, TCP_CLOSE_WAIT});
+      end
+
       // Each connection's bytes must continue its own stream exactly
       if (rx_chunk.valid && rx_chunk.ready) begin
         conn_t conn;
         conn = rx_chunk.data.conn;
+        // No drain byte of a connection may leave once its stop has committed
+        if (dut.u_deliver.pick_drain && stopped_at_commit[conn]) begin
+          stopped_drain_bytes++;
+          fail($sformatf("connection %0d drain bytes on rx_chunk after its stop", conn));
+        end
         if (chunk_open == rx_chunk.data.first) fail("chunk first flag wrong");
         if (held_silent[conn]) fail($sformatf("connection %0d delivered bytes while held", conn));
         if (chunk_open && conn != chunk_conn) fail("chunks of two connections interleaved");
@@ -1645,6 +1683,8 @@ module tb_tcprx;
     for (int conn = 0; conn < ConnCount; conn++) begin
       expect_event[conn].delete();
       expect_view[conn].delete();
+      stale_reports[conn] = 0;
+      stopped_at_commit[conn] = 1'b1;
       expect_write[conn].delete();
       forget_blocks(conn_t'(conn));
       rx_memory[conn]   = '0;
@@ -1680,6 +1720,24 @@ module tb_tcprx;
       report_places_full <= 1'b1;
     end
   end
+
+  // Wait until a command has written its state back, failing after the bound
+  localparam int StopBound = 2000;
+
+  task automatic wait_state(int conn, tcp_state_e state, int cycles, string step);
+    int guard;
+    guard = 0;
+    while (command_queue.size() != 0 || rx_memory[conn].state != state) begin
+      @(posedge clk);
+      guard++;
+      if (guard > cycles) begin
+        fail($sformatf("%s: connection %0d not %s after %0d cycles", step, conn, state.name(),
+                       cycles));
+        return;
+      end
+    end
+    $display("[%0t] %s: done after %0d cycles", $time, step, guard);
+  endtask
 
   task automatic at(int conn, int offset, int length, bit fin = 1'b0);
     rx_segment_t segment;
@@ -2202,21 +2260,18 @@ module tb_tcprx;
         if (rx_memory[0].deliver_ptr != rx_memory[0].rcv_nxt) fail("drain did not catch up");
         $display("[%0t] %0d held bytes delivered after the hold", $time, deliver_next[0] - delivered);
 
-        // A stop of another connection waits for the drain, which then ignores the hold
+        // A stop of another connection commits without waiting for the held extents
         raise_hold(0);
         for (int step = 0; step < 3; step++) at(0, int'(model[0].rcv_nxt - base), 300);
         wait_committed(0);
         repeat (100) @(posedge clk);
         if (deliver_next[0] != model[0].deliver_ptr) fail("held connection delivered bytes");
-        release_reports(0);
-        held_silent[0] = 1'b0;
         send_command(CONN_STOP, 1);
+        wait_state(1, TCP_DOWN, StopBound, "stop of connection 1 beside held extents");
+        if (deliver_next[0] != model[0].deliver_ptr) fail("the stop drained the held connection");
+        drop_hold(0);
         wait_idle();
-        if (!rx_hold[0]) fail("hold dropped before the stop");
-        $display("[%0t] stop taken with the hold raised", $time);
-        defer_reports[0] = 1'b0;
-        hold_model[0] = 1'b0;
-        rx_hold[0] <= 1'b0;
+        if (deliver_next[0] != model[0].rcv_nxt) fail("held extents not delivered after the hold");
         send_command(CONN_OPEN, 1);
       end
       "hold_mid_drain": begin
@@ -2326,7 +2381,7 @@ module tb_tcprx;
         chunks_stopped = 1'b1;
         at(0, 0, 1000);
         repeat (300) @(posedge clk);
-        if (dut.quiet) fail("the drain went quiet with rx_chunk stopped");
+        if (dut.u_reassembly.u_drain.idle) fail("the drain went idle with rx_chunk stopped");
 
         // Put an item in front that waits at commit for good, an open of a new connection or a
         // stop of connection 1
@@ -2360,13 +2415,13 @@ module tb_tcprx;
         offer_command(CONN_UPDATE, 1);
         expect_commands_taken(1000, "commands behind the stalled item");
 
-        // An open of a closed connection commits without the drain, a stop still waits for it
+        // Neither an open of a closed connection nor a stop of another connection waits for the
+        // drain of connection 0
         repeat (1000) @(posedge clk);
-        if (open_case) begin
-          if (segment_queue.size() != 0) fail("segments still wait behind the open");
-          if (rx_memory[conns].state != TCP_ESTABLISHED) fail("the open did not commit");
-        end else begin
-          if (rx_memory[1].state != TCP_ESTABLISHED) fail("the stop committed with a drain open");
+        if (segment_queue.size() != 0) fail("segments still wait behind the first command");
+        if (rx_memory[conns].state != TCP_ESTABLISHED) fail("the open did not commit");
+        if (!open_case && rx_memory[1].state != TCP_DOWN) begin
+          fail("the stop of connection 1 waited for the drain of connection 0");
         end
 
         // Restart rx_chunk, and every byte and context must come out as modeled
@@ -2377,6 +2432,45 @@ module tb_tcprx;
         if (!open_case) begin
           send_command(CONN_OPEN, 1);
         end
+      end
+      "stop_stalled": begin
+        // Queue an extent of connection 0 and one of connection 1 behind it, with rx_chunk stopped
+        at(0, 2000, 600);
+        send_segment(plain_segment(1, model[1].rcv_nxt + 1000, 300));
+        wait_idle();
+        chunks_stopped = 1'b1;
+        at(0, 0, 2000);
+        send_segment(plain_segment(1, model[1].rcv_nxt, 1000));
+        repeat (300) @(posedge clk);
+        if (dut.u_reassembly.u_drain.idle) fail("the drain went idle with rx_chunk stopped");
+        if (deliver_next[0] != base) fail("connection 0 delivered with rx_chunk stopped");
+
+        // Stop connection 1, open it again and stop connection 0, each within the bound
+        offer_command(CONN_STOP, 1);
+        wait_state(1, TCP_DOWN, StopBound, "stop of connection 1 behind the drain of connection 0");
+        configure(1, $urandom());
+        offer_command(CONN_OPEN, 1);
+        wait_state(1, TCP_ESTABLISHED, StopBound, "open of connection 1 after its stop");
+        offer_command(CONN_STOP, 0);
+        wait_state(0, TCP_DOWN, StopBound, "stop of connection 0 in mid-drain");
+        if (stops_with_reads == 0) fail("connection 0 stopped with no drain read open");
+
+        // Open connection 0 again and queue a new extent behind the dropped pieces, and send
+        // connection 1 data on the direct path
+        configure(0, $urandom());
+        send_command(CONN_OPEN, 0);
+        base = model[0].rcv_nxt;
+        at(0, 700, 300);
+        at(0, 0, 700);
+        send_segment(plain_segment(1, model[1].rcv_nxt, 500));
+        repeat (300) @(posedge clk);
+
+        // Restart rx_chunk: only the bytes of the new openings come out
+        chunks_stopped = 1'b0;
+        wait_idle();
+        $display("[%0t] %0d stops with drain reads open, connection 0 delivered %0d new bytes",
+                 $time, stops_with_reads, deliver_next[0] - base);
+        if (deliver_next[0] != base + 1000) fail("connection 0 lost bytes after its new open");
       end
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
