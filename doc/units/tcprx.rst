@@ -583,8 +583,10 @@ wrap             sequence numbers across 2^32 and writes across the end of a
                  2 KiB area
 fin_holes        FIN above a hole and beyond ``rcv_nxt`` ignored, then taken
 rst_holes        RST at ``rcv_nxt`` with two blocks open
-drop_busy        CONN_DROP while a write completion is held, CONN_STOP while the
-                 drain reads are held
+drop_busy        CONN_DROP while a write completion is held must wait for it.
+                 CONN_STOP while the drain reads are held must commit within
+                 2,000 cycles, and none of the bytes read may reach
+                 ``rx_chunk``
 reset_drain      reset with a drain and a write outstanding, then traffic
 drain_error      the first drain read of one connection fails with its beats
                  poisoned: none of its bytes and none of the rest of its extent
