@@ -717,6 +717,7 @@ module cw_tcprx
       .reassembly_shift(reassembly_shift_q),
       .hold            (rx_hold_q),
       .commit_conn     (decide_result.conn),
+      .stop_wait       (decide_valid && decide_result.needs_quiet),
       .stop_push       (commit && decide_result.needs_quiet),
       .job_push        (commit && decide_result.send_job && !shed),
       .job_room        (job_room),

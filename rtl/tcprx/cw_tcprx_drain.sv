@@ -14,6 +14,7 @@ module cw_tcprx_drain
     input logic                 open_full,
 
     // Stop of a connection at commit, and the raw ready of rx_chunk
+    input logic  stop_wait,
     input logic  stop_push,
     input conn_t stop_conn,
     input logic  chunk_open,
@@ -395,14 +396,14 @@ module cw_tcprx_drain
   end
 
   // Offer the first beat of a chunk only while rx_chunk is ready, so a beat that is offered is
-  // taken at once and a stop never finds a beat of its connection waiting on the port. No beat is
-  // offered in the cycle a stop of its connection commits.
+  // taken at once and a stop never finds a beat of its connection waiting on the port. Start no
+  // chunk of a connection whose stop is at the commit stage, so none starts as it commits.
   assign chunk_ready_out = out_valid && status_valid && !status_failed && out_left != '0 &&
       fill_q >= PositionWidth'(out_bytes);
   assign chunk_want = chunk_ready_out && !out_discard &&
       (report_ready || !out_head.extent_last || out_left > PieceLenWidth'(LaneBytes));
-  assign chunk_valid = chunk_want && (out_started_q || chunk_open) &&
-      !(stop_push && out_head.conn == stop_conn);
+  assign chunk_valid = chunk_want &&
+      (out_started_q || (chunk_open && !(stop_wait && out_head.conn == stop_conn)));
   assign sink = chunk_ready_out && out_discard;
   assign emit = (chunk_valid && chunk_ready) || sink;
   // Zero the lanes past the end so a held beat stays the same while the next piece arrives

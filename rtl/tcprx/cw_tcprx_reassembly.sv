@@ -13,8 +13,9 @@ module cw_tcprx_reassembly
     // Receive hold by connection
     input logic [ConnCount-1:0] hold,
 
-    // Connection of the item at commit, and its stop
+    // Connection of the item at commit, a stop there and its commit
     input conn_t commit_conn,
+    input logic  stop_wait,
     input logic  stop_push,
 
     // Jobs and extents from the commit stage
@@ -155,6 +156,7 @@ module cw_tcprx_reassembly
       .reassembly_shift(reassembly_shift),
       .hold            (hold),
       .open_full       (open_full),
+      .stop_wait       (stop_wait),
       .stop_push       (stop_push),
       .stop_conn       (commit_conn),
       .chunk_open      (chunk_open),
