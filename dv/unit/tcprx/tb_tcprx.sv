@@ -411,6 +411,8 @@ module tb_tcprx;
     logic [2:0]                   ooo_count;
     sack_block_t [SackBlocks-1:0] ooo_blocks;
     logic                         drain_active;
+    bit                           report;
+    bit                           optional;
   } view_t;
 
   tcp_rx_ctx_t rx_memory  [ConnCount];
@@ -454,7 +456,12 @@ module tb_tcprx;
 
   task automatic check_write(conn_t conn, tcp_rx_ctx_t data);
     view_t expected;
-    // Take a report that the stop dropped or let pass as optional
+    // Pass over the report write-backs that a later stop made optional
+    while (expect_view[conn].size() != 0 && expect_view[conn][0].optional &&
+           !view_matches(expect_view[conn][0], data)) begin
+      void'(expect_view[conn].pop_front());
+    end
+    // Take a report that was still open at a stop as optional
     if (stale_reports[conn] != 0 && view_matches(stale_view[conn], data) &&
         !(expect_view[conn].size() != 0 && view_matches(expect_view[conn][0], data))) begin
       stale_reports[conn]--;
@@ -716,6 +723,12 @@ module tb_tcprx;
   // A stop drops the connection's queued extents and issued drain pieces, so the reports still
   // open at the stop may come or not
   task automatic allow_stale_reports(conn_t conn, int count);
+    foreach (expect_view[conn][entry]) begin
+      if (expect_view[conn][entry].report && !expect_view[conn][entry].optional) begin
+        expect_view[conn][entry].optional = 1'b1;
+        count++;
+      end
+    end
     stale_reports[conn] += count;
     stale_view[conn] = model_view(conn);
   endtask
@@ -732,6 +745,8 @@ module tb_tcprx;
       view.ooo_blocks[block] = blocks[conn][block];
     end
     view.drain_active = model[conn].drain;
+    view.report = 1'b0;
+    view.optional = 1'b0;
     return view;
   endfunction
 
@@ -842,7 +857,8 @@ module tb_tcprx;
     end
     model[conn] = peer;
     expect_flags(conn, window_update, 0, window_update, 0, 0);
-    expect_context(conn);
+    expect_view[conn].push_back(model_view(conn));
+    expect_view[conn][$].report = 1'b1;
     drained_extents++;
   endtask
 
@@ -935,9 +951,11 @@ module tb_tcprx;
     seq_t        old_nxt;
     seq_t        stop;
     int          ignored_reports;
+    bit          reset_down;
     bit          hold_applies;
 
     ignored_reports = 0;
+    reset_down = 1'b0;
     conn = segment.conn;
     hold_applies = hold_model[conn] && segment.payload_len != 0;
     peer = model[conn];
@@ -995,6 +1013,7 @@ module tb_tcprx;
           peer.state = TCP_DOWN;
           peer.drain = 1'b0;
           ignored_reports = pending_reports[conn].size();
+          reset_down = 1'b1;
           forget_blocks(conn);
         end else begin
           expect_flags(conn, 0, 1, 0, 0, 0);
@@ -1152,7 +1171,7 @@ module tb_tcprx;
     end
     model[conn] = peer;
     expect_context(conn);
-    if (ignored_reports != 0) allow_stale_reports(conn, ignored_reports);
+    if (reset_down) allow_stale_reports(conn, ignored_reports);
     if (reports_at_once && !defer_reports[conn]) release_reports(conn_t'(conn));
   endtask
 
@@ -1321,12 +1340,19 @@ module tb_tcprx;
   int unsigned next_frame;
   int unsigned conns;
 
+  function automatic int required_views(conn_t conn);
+    int count;
+    count = 0;
+    foreach (expect_view[conn][entry]) if (!expect_view[conn][entry].optional) count++;
+    return count;
+  endfunction
+
   function automatic bit all_expected_empty();
     bit empty;
     empty = expect_ack.size() == 0 && expect_drop.size() == 0 && expect_timer.size() == 0 &&
         expect_conn_event.size() == 0 && segment_queue.size() == 0 && command_queue.size() == 0;
     for (int conn = 0; conn < ConnCount; conn++) begin
-      if (expect_event[conn].size() != 0 || expect_view[conn].size() != 0) empty = 1'b0;
+      if (expect_event[conn].size() != 0 || required_views(conn_t'(conn)) != 0) empty = 1'b0;
     end
     return empty;
   endfunction
@@ -1789,7 +1815,7 @@ module tb_tcprx;
   task automatic wait_committed(int conn);
     int guard;
     guard = 0;
-    while (expect_view[conn].size() != 0) begin
+    while (required_views(conn_t'(conn)) != 0) begin
       @(posedge clk);
       guard++;
       if (guard > 40000) fail($sformatf("connection %0d never committed its segments", conn));
