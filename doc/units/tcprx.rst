@@ -394,13 +394,14 @@ connection already issued to dma are marked. Their beats are still taken from
 dma, because the read client is shared with fw, and are dropped in the
 unpacker, so no byte of the connection from DRAM reaches ``rx_chunk`` from the
 cycle of the stop on. Frame store chunks of the connection that committed
-before the stop are still delivered. Dropped extents and pieces raise no report and give their report
-places back. pdurx drops the chunks of a stopped connection in any case
-(PDU receive, section Connection commands). The marks are taken by
-connection at the stop, so a piece of the connection issued after a later
-CONN_OPEN is delivered.
+before the stop are still delivered. pdurx drops the chunks of a stopped
+connection in any case (PDU receive, section Connection commands). Dropped
+extents and pieces raise no report. A dropped extent gives its report place
+back when it reaches the head of the queue, and a dropped piece when it leaves
+the unpacker. The marks are set by connection at the stop, so a piece of the
+connection issued after a later CONN_OPEN is delivered.
 
-Two waits remain at commit, and both are short. Every reassembly write of the
+Two waits remain at commit. Every reassembly write of the
 unit must have completed, so no DMA write of the connection is open when it is
 written down. A write, however, leaves only when its frame store read does, and
 that read queues behind the frame store reads of direct chunks, so a stop can
