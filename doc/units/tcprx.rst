@@ -397,8 +397,9 @@ cycle of the stop on. Frame store chunks of the connection that committed
 before the stop are still delivered. pdurx drops the chunks of a stopped
 connection in any case (PDU receive, section Connection commands). Dropped
 extents and pieces raise no report. A dropped extent gives its report place
-back when it reaches the head of the queue, and a dropped piece when it leaves
-the unpacker. The marks are set by connection at the stop, so a piece of the
+back when it reaches the head of the queue, the active extent at the stop, and
+an extent whose last piece was already issued when that piece leaves the
+unpacker. The marks are set by connection at the stop, so a piece of the
 connection issued after a later CONN_OPEN is delivered.
 
 Two waits remain at commit. Every reassembly write of the
