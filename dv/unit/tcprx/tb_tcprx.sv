@@ -448,10 +448,13 @@ module tb_tcprx;
   endfunction
 
   // Compare every write-back with the model's view of the same item
+  // The window edges of a stopped connection depend on which of its reports came before the stop,
+  // and an open sets them again, so they are compared only while the connection is open
   function automatic bit view_matches(view_t view, tcp_rx_ctx_t data);
     return data.state == view.state && data.rcv_nxt == view.rcv_nxt &&
-        data.rcv_adv == view.rcv_adv && data.ooo_count == view.ooo_count &&
-        data.drain_active == view.drain_active;
+        data.ooo_count == view.ooo_count && data.drain_active == view.drain_active &&
+        (!(view.state inside {TCP_ESTABLISHED, TCP_CLOSE_WAIT}) ||
+         (data.rcv_adv == view.rcv_adv && data.deliver_ptr == view.deliver_ptr));
   endfunction
 
   task automatic check_write(conn_t conn, tcp_rx_ctx_t data);
@@ -470,11 +473,7 @@ module tb_tcprx;
     if (expect_view[conn].size() == 0)
       fail($sformatf("unexpected context write of connection %0d", conn));
     expected = expect_view[conn].pop_front();
-    if (data.state != expected.state || data.rcv_nxt != expected.rcv_nxt ||
-        data.rcv_adv != expected.rcv_adv || data.ooo_count != expected.ooo_count ||
-        data.drain_active != expected.drain_active ||
-        (expected.state inside {TCP_ESTABLISHED, TCP_CLOSE_WAIT} &&
-         data.deliver_ptr != expected.deliver_ptr)) begin
+    if (!view_matches(expected, data)) begin
       fail($sformatf(
            "connection %0d context: state %s rcv_nxt %0h deliver %0h adv %0h blocks %0d drain %0b, expected %s %0h %0h %0h %0d %0b",
            conn,
@@ -2098,6 +2097,13 @@ module tb_tcprx;
         wait_idle();
         reports_at_once = 1'b1;
         send_command(CONN_OPEN, 0);
+
+        // The new opening delivers its own bytes behind the dropped pieces
+        base = model[0].rcv_nxt;
+        at(0, 700, 300);
+        at(0, 0, 700);
+        wait_idle();
+        if (deliver_next[0] != base + 1000) fail("connection 0 lost bytes after its new open");
       end
       "reset_drain": begin
         at(0, 1000, 300);
