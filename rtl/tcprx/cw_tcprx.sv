@@ -534,7 +534,6 @@ module cw_tcprx
   logic                             shedding_q;
   logic                             shed;
   logic                             payload_room;
-  logic                             quiet_wait_q;
   logic                             release_room;
   logic                             deliver_busy;
   logic                             extent_ready;
@@ -579,14 +578,6 @@ module cw_tcprx
       (quiet || !decide_result.needs_quiet);
   assign commit = decide_valid && can_commit;
 
-  // Note a stop waiting for quiet, so the drain runs held connections and the stop never waits on them
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      quiet_wait_q <= 1'b0;
-    end else begin
-      quiet_wait_q <= decide_valid && decide_result.needs_quiet && !quiet;
-    end
-  end
   assign report_commit = commit && decide_result.report;
   assign side_pop = commit && !decide_result.command && !decide_result.report;
 
@@ -709,6 +700,7 @@ module cw_tcprx
   fs_read_data_t       dram_beat;
   logic                dram_first;
   logic          [3:0] dram_offset;
+  logic                drain_want;
   logic                drain_valid;
   logic                drain_ready;
   rx_chunk_t           drain_beat;
@@ -724,7 +716,9 @@ module cw_tcprx
       .reassembly_base (reassembly_base_q),
       .reassembly_shift(reassembly_shift_q),
       .hold            (rx_hold_q),
-      .quiet_wait      (quiet_wait_q),
+      .commit_conn     (decide_result.conn),
+      .stop_wait       (decide_valid && decide_result.needs_quiet),
+      .stop_push       (commit && decide_result.needs_quiet),
       .job_push        (commit && decide_result.send_job && !shed),
       .job_room        (job_room),
       .job             (decide_result.job),
@@ -743,6 +737,8 @@ module cw_tcprx
       .write_push      (write_push),
       .write_room      (write_room),
       .write_piece     (write_piece),
+      .chunk_open      (rx_chunk.ready),
+      .drain_want      (drain_want),
       .drain_valid     (drain_valid),
       .drain_ready     (drain_ready),
       .drain_beat      (drain_beat),
@@ -777,6 +773,7 @@ module cw_tcprx
       .dram_beat    (dram_beat),
       .dram_first   (dram_first),
       .dram_offset  (dram_offset),
+      .drain_want   (drain_want),
       .drain_valid  (drain_valid),
       .drain_ready  (drain_ready),
       .drain_beat   (drain_beat),
