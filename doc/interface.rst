@@ -483,9 +483,8 @@ Connections and context
    * - 0x604
      - ``RegConnCmdStatus``
      - RO
-     - bit 31 pending, bits 3:0 pending at tcprx, tcptx, pdurx, pdutx. A command never waits for you to pop
-       the exception queue. While the event queue is full, tcprx can hold every op except ``CONN_FIN`` and
-       ``CONN_UPDATE`` until you pop it (known issues, section Weaknesses)
+     - bit 31 pending, bits 3:0 pending at tcprx, tcptx, pdurx, pdutx. A command does not wait for you to
+       pop the exception queue, nor the event queue while you keep to section Connection events and drops
    * - 0x608
      - ``RegConnTableCmd``
      - command
@@ -939,7 +938,15 @@ that has not been queued when firmware closes the connection is not sent. A down
 after the block has stopped the connection's receive path and
 handed its tasks to task, so firmware may then close it with ``CONN_CLOSE``, delete its table entry
 (op 1) and reuse it. A new use of the connection starts from its own configuration only. Firmware drops a connection with ``RegErlCmd`` kind 1 and waits for its
-``EVT_DROPPED`` event. A connection must not be reopened before its down event has been popped.
+``EVT_DROPPED`` event. A connection must not be reopened before its down event, or the ``EVT_CLOSED`` of a
+connection that closed without one, has been popped.
+
+Events that find the event queue full wait in the block, which holds 256 of them. One use of a
+connection, from its open until the event above has been popped, queues at most four events, so the
+block does not wait for you to pop events. Only drops and session aborts of connections that are already
+down (``RegErlCmd`` kind 1 or 5) add an ``EVT_DROPPED`` each beyond that count. Once the 256 places are
+full, erl takes no event, stop or recovery command until you pop, and only AXI errors still stop their
+connections.
 
 Connection recovery at level 2
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

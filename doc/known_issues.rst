@@ -224,15 +224,18 @@ Weaknesses
 Receive and transmit
 ~~~~~~~~~~~~~~~~~~~~
 
-- While the exception queue is full, task takes no header of any connection, because its firmware request
-  queue has no room, so pdurx and the frame store reads of tcprx wait on every connection and the frame
-  store can fill and drop frames as ``DROP_STORE_FULL``. A frame cut to its headers is resent only on the
-  initiator's retransmission timer. On the design before its last dma, task hash and configuration copy
-  changes, ``multi/login_queue_full_3`` failed this way: a probe (signals sampled in the testbench, not a
-  make target) saw 16 records in the exception queue, 35 frames in the full 32 KiB store behind a segment
-  of the loaded session that had waited about 4,000 cycles, and the first Login Requests of four
-  connections cut to their headers. On this version the run passes, so it shows the stall only at other
-  timings. Holding back only the connections whose firmware requests wait is not built.
+- task's firmware request queue has room for one request for every task entry and one login for every
+  connection. An initiator that sends a Login Request before it has the answer to its previous one adds a
+  request beyond that count. Enough of them while firmware does not pop the exception queue fill the queue,
+  and task then answers no header of any connection until firmware pops, so pdurx and the frame store
+  reads of tcprx wait on every connection and frames can be dropped as ``DROP_STORE_FULL``.
+- While the exception queue is full, unmatched frames wait for room for their records. ``RegFwRxTail``
+  does not move, and a frame that finds no free slot for 512 cycles is dropped as ``DROP_FW_RING_FULL``, so
+  the SYN of a connection that firmware hands over meanwhile is resent on the initiator's timer.
+- task's update stage tests ``current.digest_error`` when it submits a task, not the flag that the same
+  pass may set. An immediate WRITE whose data digest error empties its window in the pass that also
+  submits it would then reach the backend as a normal WRITE. This was found by reading the RTL and has not
+  been probed.
 - Segments and commands use only three of the four places in flight of tcprx, because the last one is
   kept for a drain report. Over 8 connections this costs 0.7 cycles a segment in ``tcprx/rate`` (4.63
   cycles). The interval over several connections grows with the context read latency, which was not
@@ -335,8 +338,14 @@ Receive and transmit
   first beat is offered when the stop is taken leaves whole.
 - The two entries that a connection lends to immediate requests are counted in 2 bits a connection in
   task.
-- A stop, drop or RST of one connection waits until every reassembly write and drain of tcprx has finished,
-  not only those of that connection.
+- A stop, drop or RST of one connection in tcprx waits until every reassembly write of the unit has
+  completed, not only those of that connection. A write leaves only with its frame store read, which queues
+  behind the reads of direct chunks, so the stop can still wait for pdurx to take direct chunks committed
+  before it. It also waits for a drain chunk of its own connection that pdurx has begun to take (at most 31
+  beats).
+- Extents that a stop drops keep their places in tcprx's drain queue and report places until they reach
+  the head. Behind a live extent that waits for pdurx they can make new extents wait at commit, which ends
+  in shedding after 4,096 cycles. Commands do not wait for them.
 - Between the MAC and the commit stage of tcprx only about a dozen frames can wait (eight frame records and
   four segments in flight), far fewer than the frame store holds. A stall of the commit stage longer than that
   still drops frames as ``DROP_STORE_FULL`` while the store has room. The stalls found so far (a full backend
@@ -386,11 +395,14 @@ Receive and transmit
 Error recovery
 ~~~~~~~~~~~~~~
 
-- erl takes no input while firmware's event queue is full. Its input queues then fill, and tcprx stops
-  committing once its event queue to erl is full. From then on CONN_OPEN, CONN_STOP, CONN_DROP and
-  CONN_CLOSE wait in tcprx's command register (CONN_UPDATE and CONN_FIN are still taken), ``RegErlCmd``
-  waits once erl's command queue is full, and erl's stops of pdurx and tcptx wait. Firmware that waits for
-  ``RegConnCmdStatus`` must therefore keep popping the event queue.
+- erl's event queue holds 256 events, four for each use of every connection. The count of four rests on
+  reading tcprx and tcptx (one FIN and one RST from tcprx, one of ``EVT_CLOSED``, the two limits and
+  ``EVT_DROPPED`` from tcptx, one down event of erl's stop), and no check proves it. After a stop for a peer
+  RST, tcptx is not stopped, and whether a late ``EVT_CLOSED`` or limit event of that use can reach erl after
+  its down event has been popped was not shown either way. If it can, one connection can hold five events.
+- Drops and session aborts through ``RegErlCmd`` of connections that are already down each add an event
+  beyond that count. Enough of them while firmware does not pop fill erl's queue, and erl then takes no
+  input except AXI errors, so tcprx's commands, tcptx's events and ``RegErlCmd`` wait until firmware pops.
 - A task acknowledged by TCP in the cycle in which its connection's retention list is emptied for a
   connection drop is left out of the list. At ERL 1 the sweep frees it, at ERL 2 it waits for reassignment
   or Time2Retain.

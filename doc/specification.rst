@@ -498,10 +498,10 @@ Ordering rules
   write-back. The hint may go ahead of the slot write, because tcptx sends the first transmission from the hint
   and waits on ``slot_writes`` before any DRAM access to the connection's slots.
 - StatSN advances only on status-bearing PDUs, and DataSN runs without gaps within a task.
-- A connection command of firmware is taken without waiting for firmware to pop the exception queue or the
-  firmware receive ring. pdurx and tcptx take it without waiting for the event queue either, and tcprx
-  takes CONN_FIN and CONN_UPDATE in any cycle. The waits that remain are listed in the known issues,
-  section Weaknesses.
+- A connection command of firmware is taken without waiting for firmware to pop the exception queue, the
+  event queue or the firmware receive ring. Firmware requests of task wait in a queue with room for one
+  request for every task entry and one login for every connection, and events wait in erl's queue of 256,
+  four for every connection. The waits that remain are listed in the known issues, section Weaknesses.
 
 Rules settled from the design review
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -597,8 +597,9 @@ Errors
    * - FIN beyond ``rcv_nxt``, above a hole or behind a drain
      - ignore the FIN, keep the data, the peer sends the FIN again
    * - connection stop or RST with reassembly writes or a drain outstanding
-     - the stop commits after every reassembly write has completed and the drain is idle, the blocks are
-       discarded
+     - the stop commits once every reassembly write has completed and no drain chunk of the connection is
+       half sent. The blocks, the connection's queued extents and its drain pieces are discarded, and no byte
+       of it from DRAM reaches pdurx after the stop
    * - retransmission or keepalive limit
      - RST, connection down, event
    * - header digest error
