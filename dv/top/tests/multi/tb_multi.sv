@@ -22,6 +22,7 @@ module tb_multi;
   `include "multi_receive_mix.svh"
   `include "multi_flood.svh"
   `include "multi_login_queue.svh"
+  `include "multi_exception_queue.svh"
 
   // Pick the scenario from the run line
   initial begin : main
@@ -48,6 +49,7 @@ module tb_multi;
       "receive_mix": scenario_receive_mix();
       "flood": scenario_flood();
       "login_queue": scenario_login_queue();
+      "exception_queue": scenario_exception_queue();
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase
 
