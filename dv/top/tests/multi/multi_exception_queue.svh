@@ -29,6 +29,8 @@ int unsigned exception_popped;
 int unsigned exception_talks_done;
 int unsigned exception_rounds_done;
 int unsigned exception_full;
+bit exception_keep_tmf;
+exception_record_t exception_kept[$];
 cw_top_link exception_talkers[$];
 
 // Take the head record out of the queue
@@ -70,6 +72,11 @@ task automatic exception_loop(cw_top_env env);
     env.apb.read(RegExqStatus, status);
     if (cw_top_regs::queue_count(status) == 0) continue;
     exception_pop(env, record);
+    if (record.kind == EXC_TMF && exception_keep_tmf) begin
+      exception_kept.push_back(record);
+      exception_keep_tmf = 0;
+      continue;
+    end
     exception_dispatch(env, record);
   end
 endtask
@@ -156,6 +163,95 @@ function automatic void exception_peer_reset(cw_tb_tcp_conn tcp);
   tcp.tx.put(frame);
 endfunction
 
+// Start connections past their handshake with the handover deferred. They first fill the free
+// slots of the sessions that run already, whose logins can start at once, and then form new
+// sessions of up to group connections. Count the logins that can start at once.
+task automatic exception_defer(cw_top_env env, cw_tb_iscsi_params params, int unsigned count,
+                               cw_top_link hosts[$], int unsigned group,
+                               ref cw_top_link others[$], ref cw_top_link leaders[$],
+                               ref int unsigned leader_count);
+  cw_top_link joins[$];
+  int unsigned in_group = 0;
+  env.fw.defer_handover = 1;
+  foreach (hosts[h]) begin
+    int unsigned taken = env.fw.sessions[hosts[h].params.session].slots_taken;
+    for (int unsigned slot = taken; slot < ConnPerSess; slot++) joins.push_back(hosts[h]);
+  end
+  for (int unsigned c = 0; c < count; c++) begin
+    cw_top_link link;
+    cw_top_link leader;
+    link = new();
+    if (c < joins.size()) leader = joins[c];
+    else begin
+      leader = in_group == 0 ? null : others[others.size()-in_group];
+      in_group = in_group + 1 == group ? 0 : in_group + 1;
+    end
+    if (leader == null && env.sessions_opened >= SessCount)
+      $fatal(1, "exception_defer: no session left for connection %0d of %0d", c, count);
+    env.start_link(link, params, 0, 0, 16'h0064, 48'h80_1234_5678_00, leader, 0, null, null, 0);
+    for (int waited = 0; env.fw.deferred.size() < c + 1; waited++) begin
+      if (waited > 400000) $fatal(1, "exception_defer: handshake of port %0d not seen", link.port);
+      @(posedge clk);
+    end
+    others.push_back(link);
+    leaders.push_back(leader);
+    if (leader == null || c < joins.size()) leader_count++;
+  end
+  $display("exception_defer: %0d more connections past their handshake, %0d of them join running sessions, %0d can log in at once",
+           others.size(), joins.size() < count ? joins.size() : count, leader_count);
+endtask
+
+// Hand over every deferred connection and start its login, then wait until every leading Login
+// Request is sent and the count of queued records has stopped rising. The queue is full then if
+// it holds fewer records than were sent.
+task automatic exception_fill(cw_top_env env, cw_top_link others[$], cw_top_link leaders[$],
+                              int unsigned leader_count);
+  longint unsigned started;
+  longint unsigned full_at;
+  int unsigned sent;
+  int unsigned count;
+
+  // Handover, each with a context write, a table insert and CONN_OPEN
+  env.fw.defer_handover = 0;
+  while (env.fw.deferred.size() > 0) begin
+    cw_top_fw_conn next = env.fw.deferred.pop_front();
+    cw_tb_segment ack = env.fw.deferred_acks.pop_front();
+    env.fw.hand_over(next, ack);
+  end
+  $display("exception_fill: %0d connections handed over by cycle %0d, longest command wait %0d cycles",
+           others.size(), cw_tb_time::cycle, env.fw.command_longest);
+  foreach (others[i]) begin
+    login_jobs.push_back(others[i]);
+    login_job_leaders.push_back(leaders[i]);
+    fork
+      login_worker(env);
+    join_none
+  end
+
+  // Full queue
+  started = cw_tb_time::cycle;
+  full_at = started;
+  exception_full = 0;
+  do begin
+    sent = 0;
+    foreach (others[i]) if (others[i].conn.pdus_sent > 0) sent++;
+    exception_queued(env, count);
+    if (count != exception_full || sent < leader_count) begin
+      exception_full = count;
+      full_at = cw_tb_time::cycle;
+    end
+    if (cw_tb_time::cycle - started > 400000)
+      $fatal(1, "exception_fill: %0d records queued and %0d of %0d Login Requests sent after %0d cycles",
+             count, sent, leader_count, cw_tb_time::cycle - started);
+    @(posedge clk);
+  end while (cw_tb_time::cycle - full_at < 10000);
+  if (exception_full >= sent)
+    $fatal(1, "exception_fill: %0d records queued for %0d Login Requests, so none waits",
+           exception_full, sent);
+  $display("exception_fill: queue full with %0d records at cycle %0d, %0d leading Login Requests sent, %0d of them wait",
+           exception_full, full_at, sent, sent - exception_full);
+endtask
+
 // One session runs READs and WRITEs. A second connection's final login is held while talkers'
 // Text entries are taken, and every free connection index is handed over and logs in, so the
 // exception queue fills and further requests wait. While it stays full, firmware drops idle
@@ -172,6 +268,7 @@ task automatic scenario_exception_queue();
   cw_top_link second;
   cw_top_link victims[$];
   cw_top_link talkers[$];
+  cw_top_link hosts[$];
   cw_top_link others[$];
   cw_top_link leaders[$];
   exception_record_t kept[$];
@@ -191,11 +288,9 @@ task automatic scenario_exception_queue();
   longint unsigned login_bound = 2000000;
   longint unsigned erl_longest = 0;
   longint unsigned event_longest = 0;
-  longint unsigned full_at;
   longint unsigned started;
   int unsigned popped_at_full;
   int unsigned leader_count = 0;
-  int unsigned sent = 0;
   int unsigned count;
   bit [31:0] store_full;
 
@@ -261,26 +356,12 @@ task automatic scenario_exception_queue();
   hook.fw = env.fw;
   hook.conn_index = second.index;
   env.fw.login_hook = hook;
-  env.fw.defer_handover = 1;
 
   // Every other free index: pairs of one session, handover deferred
-  for (int unsigned c = 0; c < ConnCount - 2 - victims.size() - talkers.size(); c++) begin
-    cw_top_link link;
-    cw_top_link leader;
-    link = new();
-    leader = c % 2 == 0 ? null : others[c-1];
-    env.start_link(link, params, 0, 0, 16'h0064, 48'h80_1234_5678_00, leader, 0, null, null, 0);
-    for (int waited = 0; env.fw.deferred.size() < c + 1; waited++) begin
-      if (waited > 400000)
-        $fatal(1, "multi_exception_queue: handshake of port %0d not seen", link.port);
-      @(posedge clk);
-    end
-    others.push_back(link);
-    leaders.push_back(leader);
-    if (leader == null) leader_count++;
-  end
-  $display("multi_exception_queue: %0d more connections past their handshake, %0d of them lead a session",
-           others.size(), leader_count);
+  hosts.push_back(first);
+  foreach (talkers[i]) hosts.push_back(talkers[i]);
+  exception_defer(env, params, ConnCount - 2 - victims.size() - talkers.size(), hosts, 3, others,
+                  leaders, leader_count);
 
   // Log the second connection in as far as its held final login
   login_jobs.delete();
@@ -323,47 +404,9 @@ task automatic scenario_exception_queue();
   $display("multi_exception_queue: %0d Text entries held by firmware at cycle %0d", kept.size(),
            cw_tb_time::cycle);
 
-  // Hand over every deferred connection and start its login
-  env.fw.defer_handover = 0;
-  while (env.fw.deferred.size() > 0) begin
-    cw_top_fw_conn next = env.fw.deferred.pop_front();
-    cw_tb_segment ack = env.fw.deferred_acks.pop_front();
-    env.fw.hand_over(next, ack);
-  end
-  $display("multi_exception_queue: %0d connections handed over by cycle %0d, longest command wait %0d cycles",
-           others.size(), cw_tb_time::cycle, env.fw.command_longest);
-  foreach (others[i]) begin
-    login_jobs.push_back(others[i]);
-    login_job_leaders.push_back(leaders[i]);
-    fork
-      login_worker(env);
-    join_none
-  end
-
-  // Wait until every leading Login Request is sent and the count has stopped rising. The queue
-  // is full then if it holds fewer records than were sent.
-  started = cw_tb_time::cycle;
-  full_at = started;
-  exception_full = 0;
-  do begin
-    sent = 0;
-    foreach (others[i]) if (others[i].conn.pdus_sent > 0) sent++;
-    exception_queued(env, count);
-    if (count != exception_full || sent < leader_count) begin
-      exception_full = count;
-      full_at = cw_tb_time::cycle;
-    end
-    if (cw_tb_time::cycle - started > 400000)
-      $fatal(1, "multi_exception_queue: %0d records queued and %0d of %0d Login Requests sent after %0d cycles",
-             count, sent, leader_count, cw_tb_time::cycle - started);
-    @(posedge clk);
-  end while (cw_tb_time::cycle - full_at < 10000);
-  if (exception_full >= sent)
-    $fatal(1, "multi_exception_queue: %0d records queued for %0d Login Requests, so none waits",
-           exception_full, sent);
+  // Hand over every deferred connection and fill the queue with their logins
+  exception_fill(env, others, leaders, leader_count);
   popped_at_full = exception_popped;
-  $display("multi_exception_queue: queue full with %0d records at cycle %0d, %0d leading Login Requests sent, %0d of them wait",
-           exception_full, full_at, sent, sent - exception_full);
 
   // Drops back to back, then peer resets
   for (int unsigned i = 0; i < drops; i++) begin
