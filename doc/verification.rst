@@ -864,6 +864,23 @@ named otherwise.
        the StatSN of the status and ExpDataSN after the last resent DataSN (specification, section
        Errors). The reference model predicts each PDU, the run counts the resent Data-In from the
        initiator's own record of offsets, and no Reject may arrive
+   * - ``exception_queue_drop_1``, ``_2``
+     - level 2 (with and without digests). One session runs READs and WRITEs at depth 4. Two connections
+       of a second session are dropped by firmware during a 1 MiB READ each. Firmware pops exception
+       records in a loop of its own and serves the event queue apart from it. The first connection is
+       reinstated and its TASK REASSIGN request is taken and kept. The final login that reinstates the
+       second is held, and firmware pops nothing more. Every other free connection index is handed over,
+       three join the loaded session and the rest form sessions of two, so the exception queue fills
+       with Login Requests and more wait. While it stays full, firmware answers the kept request and
+       writes ``RegErlCmd`` kind 2, then writes the held configuration, ``CONN_UPDATE`` and ``RegErlCmd``
+       kind 7. Then it pops again and the second READ is reassigned
+     - the queue fills as in ``multi/exception_queue_full_1`` and nothing is popped until the
+       reinstatement has ended. The Task Management Function Response with response 0 arrives within
+       100,000 cycles, the first READ then finishes on its new connection with the flash data, and the
+       held login ends within 100,000 cycles. Every connection, table and context command clears its busy
+       bit within 10,000 cycles. Then the second READ finishes with the flash data after its
+       reassignment, every login ends within 2,000,000 cycles and a checked READ runs on every new
+       connection
    * - ``drop_read_odd_burst``
      - as ``drop_read``, with MaxBurstLength and FirstBurstLength 40 KiB, so the READ restarts 32 KiB into a
        burst
@@ -1365,6 +1382,27 @@ gets its own delay of 0 to 3000 cycles towards the block.
      - as above with READs alone and no hold, with all 63 logins started at once once every connection
        has been handed over
      - as above
+   * - ``exception_queue_full_1`` to ``_3``
+     - one session runs READs and WRITEs at depth 8 (half WRITEs, READs alone, WRITEs alone). Idle
+       connections of their own sessions are logged in, 6, 5 or 8 to be dropped and 2, 3 or 0 to be reset
+       by their initiator, and 3, 4 or 2 talker connections. Firmware pops exception records in a loop of
+       its own and serves the event queue apart from it. It holds the final login of a second connection
+       before its configuration and then pops nothing more, takes one Text Request from each talker and
+       keeps its entry, and hands over every other free connection index. Twelve of them join the running
+       sessions and the rest form sessions of three, so 25 Login Requests are sent at once and the
+       exception queue fills. While it stays full, firmware writes ``RegErlCmd`` kind 1 for every
+       connection to drop, back to back and again while refused, the initiators of the others send an
+       RST, firmware completes the kept Text entries and then writes the held configuration and
+       ``CONN_UPDATE``. Then it pops again
+     - the queue count holds still for 10,000 cycles below the number of Login Requests sent before the
+       drops, and has not changed and no record was popped after the ``CONN_UPDATE``. Every ``RegErlCmd``
+       taken within 20,000 cycles, every connection down within 100,000 cycles of its command or RST with
+       ``EVT_DROPPED`` or ``EVT_PEER_RST`` alone, served by ``CONN_CLOSE`` and a table delete, and each
+       dropped connection reset towards its initiator. Every connection, table and context command clears
+       its busy bit within 10,000 cycles, the kept Text entries are answered and the held login ends within
+       100,000 cycles. Then every login and three Text exchanges per talker end within 2,000,000
+       cycles and a checked READ runs on every new connection. The load and the stall watch are checked as
+       in ``login_queue_full_1``, and no frame is dropped as ``DROP_STORE_FULL``
    * - ``rx_line_rate``
      - eight sessions of one IPv4 connection without timestamps, half with a VLAN tag, a READ on each, then
        512 pure ACKs of 64 bytes (8 beats) back to back with no idle cycle, in turn on the eight connections
