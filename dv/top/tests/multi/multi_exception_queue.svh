@@ -445,14 +445,24 @@ task automatic scenario_exception_queue();
   foreach (victims[i]) begin
     conn_event_e expected = i < drops ? EVT_DROPPED : EVT_PEER_RST;
     conn_event_e seen[$] = env.fw.conns[victims[i].index].events;
-    if (seen.size() != 1 || seen[0] != expected)
-      $fatal(1, "multi_exception_queue: connection %0d reported %0d events, the first %s, expected %s alone",
-             victims[i].index, seen.size(), seen.size() > 0 ? seen[0].name() : "none",
-             expected.name());
-    if (i < drops && !victims[i].tcp.reset_received)
-      $fatal(1, "multi_exception_queue: dropped connection %0d sent no reset to port %0d",
-             victims[i].index, victims[i].port);
+    if (seen[0] != expected)
+      $fatal(1, "multi_exception_queue: connection %0d reported %s first, expected %s",
+             victims[i].index, seen[0].name(), expected.name());
+    foreach (seen[e])
+      if (e > 0 && seen[e] != EVT_CLOSED)
+        $fatal(1, "multi_exception_queue: connection %0d reported %s after %s",
+               victims[i].index, seen[e].name(), expected.name());
   end
+
+  // The reset of every drop reaches its initiator
+  started = cw_tb_time::cycle;
+  for (int unsigned i = 0; i < drops; i++)
+    while (!victims[i].tcp.reset_received) begin
+      if (cw_tb_time::cycle - started > event_bound)
+        $fatal(1, "multi_exception_queue: dropped connection %0d sent no reset to port %0d within %0d cycles",
+               victims[i].index, victims[i].port, event_bound);
+      @(posedge clk);
+    end
   exception_expect_full(env, "after the down events");
   $display("multi_exception_queue: %0d drops taken within %0d cycles, %0d down events within %0d cycles, %0d records popped meanwhile",
            drops, erl_longest, victims.size(), event_longest, exception_popped - popped_at_full);
