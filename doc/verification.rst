@@ -1396,7 +1396,7 @@ gets its own delay of 0 to 3000 cycles towards the block.
        ``CONN_UPDATE``. Then it pops again
      - the queue count holds still for 10,000 cycles below the number of Login Requests sent before the
        drops, and has not changed and no record was popped after the ``CONN_UPDATE``. Every ``RegErlCmd``
-       taken within 20,000 cycles, every connection down within 100,000 cycles of its command or RST with
+       taken within 20,000 cycles, every connection down within 50,000 cycles of its command or RST with
        ``EVT_DROPPED`` or ``EVT_PEER_RST`` alone, served by ``CONN_CLOSE`` and a table delete, and each
        dropped connection reset towards its initiator. Every connection, table and context command clears
        its busy bit within 10,000 cycles, the kept Text entries are answered and the held login ends within

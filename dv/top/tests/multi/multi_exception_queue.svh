@@ -282,7 +282,7 @@ task automatic scenario_exception_queue();
   int unsigned depth = 8;
   longint unsigned command_bound = 10000;
   longint unsigned erl_bound = 20000;
-  longint unsigned event_bound = 100000;
+  longint unsigned event_bound = 50000;
   longint unsigned answer_bound = 100000;
   longint unsigned stall_bound = 100000;
   longint unsigned login_bound = 2000000;
@@ -436,9 +436,16 @@ task automatic scenario_exception_queue();
             event_longest = down_at[index] - taken_at[index];
         end
         done++;
-      end else if (cw_tb_time::cycle - taken_at[index] > event_bound)
-        $fatal(1, "multi_exception_queue: no down event for connection %0d within %0d cycles of its %s",
-               index, event_bound, i < drops ? "drop" : "peer reset");
+      end else if (cw_tb_time::cycle - taken_at[index] > event_bound) begin
+        bit [31:0] erl_status;
+        bit [31:0] event_status;
+        env.apb.read(cw_fw_pkg::RegErlStatus, erl_status);
+        env.apb.read(RegEvqStatus, event_status);
+        exception_queued(env, count);
+        $fatal(1, "multi_exception_queue: no down event for connection %0d within %0d cycles of its %s (RegErlStatus 0x%08x, RegEvqStatus 0x%08x, %0d records queued)",
+               index, event_bound, i < drops ? "drop" : "peer reset", erl_status, event_status,
+               count);
+      end
     end
     @(posedge clk);
   end
