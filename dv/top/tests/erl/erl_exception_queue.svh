@@ -70,6 +70,7 @@ task automatic scenario_exception_queue_drop();
   int unsigned popped_at_full;
   int unsigned depth = 4;
   int unsigned write_percent = 50;
+  int unsigned other_count = ConnCount - 5;
   longint unsigned command_bound = 10000;
   longint unsigned answer_bound = 100000;
   longint unsigned stall_bound = 200000;
@@ -77,6 +78,7 @@ task automatic scenario_exception_queue_drop();
   longint unsigned started;
 
   void'($value$plusargs("write_percent=%d", write_percent));
+  void'($value$plusargs("others=%d", other_count));
   erl_start("erl_exception_queue", env, params);
   env.tcp_cfg.allow_reset = 1;
   env.tcp_cfg.rto_min = 1000000;
@@ -136,8 +138,7 @@ task automatic scenario_exception_queue_drop();
 
   // Every other free index logs in, and the queue fills
   hosts.push_back(first);
-  exception_defer(env, params, ConnCount - env.fw.conns.size(), hosts, 2, others, leaders,
-                  leader_count);
+  exception_defer(env, params, other_count, hosts, 2, others, leaders, leader_count);
   login_jobs.delete();
   login_job_leaders.delete();
   login_jobs_done = 0;
@@ -174,7 +175,7 @@ task automatic scenario_exception_queue_drop();
              env.name, link_b.index, answer_bound);
     @(posedge clk);
   end
-  if (hook.queued != exception_full)
+  if (exception_filled && hook.queued != exception_full)
     $fatal(1, "%s: %0d records queued at the held configuration, the queue must be full", env.name,
            hook.queued);
   exception_expect_full(env, "after the reinstatement");

@@ -29,6 +29,7 @@ int unsigned exception_popped;
 int unsigned exception_talks_done;
 int unsigned exception_rounds_done;
 int unsigned exception_full;
+bit exception_filled;
 bit exception_keep_tmf;
 exception_record_t exception_kept[$];
 cw_top_link exception_talkers[$];
@@ -110,6 +111,7 @@ endtask
 // Fail unless the queue still holds as many records as when it filled
 task automatic exception_expect_full(cw_top_env env, string step);
   int unsigned count;
+  if (!exception_filled) return;
   exception_queued(env, count);
   if (count != exception_full)
     $fatal(1, "multi_exception_queue: %0d records queued %s, the queue must stay full", count,
@@ -211,6 +213,12 @@ task automatic exception_fill(cw_top_env env, cw_top_link others[$], cw_top_link
   int unsigned sent;
   int unsigned count;
 
+  // Without connections to add, the queue is left as it is, for a check of the run's own steps
+  if (others.size() == 0) begin
+    $display("exception_fill: no connection to add, the exception queue is not filled");
+    return;
+  end
+
   // Handover, each with a context write, a table insert and CONN_OPEN
   env.fw.defer_handover = 0;
   while (env.fw.deferred.size() > 0) begin
@@ -248,6 +256,7 @@ task automatic exception_fill(cw_top_env env, cw_top_link others[$], cw_top_link
   if (exception_full >= sent)
     $fatal(1, "exception_fill: %0d records queued for %0d Login Requests, so none waits",
            exception_full, sent);
+  exception_filled = 1;
   $display("exception_fill: queue full with %0d records at cycle %0d, %0d leading Login Requests sent, %0d of them wait",
            exception_full, full_at, sent, sent - exception_full);
 endtask
@@ -277,6 +286,7 @@ task automatic scenario_exception_queue();
   int unsigned drops = 6;
   int unsigned resets = 2;
   int unsigned talker_count = 3;
+  int unsigned other_count;
   int unsigned rounds = 3;
   int unsigned write_percent = 50;
   int unsigned depth = 8;
@@ -298,6 +308,8 @@ task automatic scenario_exception_queue();
   void'($value$plusargs("resets=%d", resets));
   void'($value$plusargs("talkers=%d", talker_count));
   void'($value$plusargs("write_percent=%d", write_percent));
+  other_count = ConnCount - 2 - drops - resets - talker_count;
+  void'($value$plusargs("others=%d", other_count));
   env = new("multi_exception_queue", rx_if, tx_if, axi_if, apb_if);
   params = new();
   apply_params(env, params);
@@ -360,8 +372,7 @@ task automatic scenario_exception_queue();
   // Every other free index: pairs of one session, handover deferred
   hosts.push_back(first);
   foreach (talkers[i]) hosts.push_back(talkers[i]);
-  exception_defer(env, params, ConnCount - 2 - victims.size() - talkers.size(), hosts, 3, others,
-                  leaders, leader_count);
+  exception_defer(env, params, other_count, hosts, 3, others, leaders, leader_count);
 
   // Log the second connection in as far as its held final login
   login_jobs.delete();
@@ -496,7 +507,7 @@ task automatic scenario_exception_queue();
              second.index, answer_bound);
     @(posedge clk);
   end
-  if (hook.queued != exception_full)
+  if (exception_filled && hook.queued != exception_full)
     $fatal(1, "multi_exception_queue: %0d records queued at the held configuration, the queue must be full",
            hook.queued);
   if (exception_popped != popped_at_full)
