@@ -316,7 +316,9 @@ A run that gives a connection up at the initiator (``erl/header_digest_in_erl1``
 firmware drop it (``erl/drop_*``) first waits until the block has reset that connection and then passes
 ``--allow-reset`` with the connection's initiator port. The check then accepts tshark's "Connection reset" warning on frames from the block to that port and
 prints each of them. Firmware drops the old connection when the initiator reinstates it, and the block aborts
-it with an RST because the initiator no longer reads it. Every other reset fails the check.
+it with an RST because the initiator no longer reads it. A run whose initiator resets a connection itself
+(``multi/exception_queue_full_*``) passes ``--allow-peer-reset`` with that port, and the check accepts the
+warning on frames from that port. Every other reset fails the check.
 
 The capture check also prints how long the block took to acknowledge the initiator's data: for every
 initiator segment, the time from its capture at the receive port to the first block frame whose ACK covers it,

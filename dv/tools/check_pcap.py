@@ -326,6 +326,9 @@ def main():
     parser.add_argument("--allow-reset", type=int, action="append", default=[],
                         help="initiator port of a connection that the test gives up, so the block "
                              "may reset it")
+    parser.add_argument("--allow-peer-reset", type=int, action="append", default=[],
+                        help="initiator port of a connection that the test resets from the "
+                             "initiator side")
     parser.add_argument("--target-port", type=int, default=3260)
     parser.add_argument("--tshark-option", action="append", default=[],
                         help="extra tshark preference, as name:value")
@@ -443,11 +446,16 @@ def main():
             if flag in layers and flag not in allowed:
                 failures.append(f"{label}: {flag} not allowed in this test")
 
-        # A reset from the block is allowed only on a connection the test gave up
-        reset_allowed = (from_target and first(layers, "tcp.flags.reset") in ("1", "True") and
-                         int(destination_port) in args.allow_reset)
+        # A reset from the block is allowed only on a connection the test gave up, and one from
+        # the initiator only where the test sends it
+        is_reset = first(layers, "tcp.flags.reset") in ("1", "True")
+        reset_allowed = is_reset and from_target and int(destination_port) in args.allow_reset
         if reset_allowed:
             print(f"check_pcap: {label}: reset of the given-up connection to port {destination_port}")
+        if (is_reset and source_port and not from_target and
+                int(source_port) in args.allow_peer_reset):
+            reset_allowed = True
+            print(f"check_pcap: {label}: reset from initiator port {source_port}")
 
         # Sequence-group warnings must come from a known analysis item
         known = any(flag in layers for flag in LOSS_FLAGS + WINDOW_FLAGS + OTHER_FLAGS)

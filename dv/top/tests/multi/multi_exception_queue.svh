@@ -430,7 +430,7 @@ task automatic scenario_exception_queue();
   end
   for (int unsigned i = drops; i < victims.size(); i++) begin
     env.allowed_events[$sformatf("%0d:%s", victims[i].index, "EVT_PEER_RST")] = 1;
-    env.pcap_options.push_back($sformatf("--allow-reset %0d", victims[i].port));
+    env.pcap_options.push_back($sformatf("--allow-peer-reset %0d", victims[i].port));
     exception_peer_reset(victims[i].tcp);
     taken_at[victims[i].index] = cw_tb_time::cycle;
   end
