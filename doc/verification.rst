@@ -882,7 +882,7 @@ named otherwise.
        held login ends within 100,000 cycles. Every connection, table and context command clears its busy
        bit within 10,000 cycles. Then the second READ finishes with the flash data after its
        reassignment, every login ends within 2,000,000 cycles and a checked READ runs on every new
-       connection
+       connection. ``+others=0`` works as in ``multi/exception_queue_full_1``
    * - ``drop_read_odd_burst``
      - as ``drop_read``, with MaxBurstLength and FirstBurstLength 40 KiB, so the READ restarts 32 KiB into a
        burst
@@ -1390,9 +1390,9 @@ gets its own delay of 0 to 3000 cycles towards the block.
        by their initiator, and 3, 4 or 2 talker connections. Firmware pops exception records in a loop of
        its own and serves the event queue apart from it. It holds the final login of a second connection
        before its configuration and then pops nothing more, takes one Text Request from each talker and
-       keeps its entry, and hands over every other free connection index. Twelve of them join the running
-       sessions and the rest form sessions of three, so 25 Login Requests are sent at once and the
-       exception queue fills. While it stays full, firmware writes ``RegErlCmd`` kind 1 for every
+       keeps its entry, and hands over every other free connection index. These first take the free slots
+       of the loaded and the talkers' sessions and the rest form sessions of three, so 24 to 27 Login
+       Requests are sent at once and the exception queue fills. While it stays full, firmware writes ``RegErlCmd`` kind 1 for every
        connection to drop, back to back and again while refused, the initiators of the others send an
        RST, firmware completes the kept Text entries and then writes the held configuration and
        ``CONN_UPDATE``. Then it pops again
@@ -1404,7 +1404,8 @@ gets its own delay of 0 to 3000 cycles towards the block.
        its busy bit within 10,000 cycles, the kept Text entries are answered and the held login ends within
        100,000 cycles. Then every login and three Text exchanges per talker end within 2,000,000
        cycles and a checked READ runs on every new connection. The load and the stall watch are checked as
-       in ``login_queue_full_1``, and no frame is dropped as ``DROP_STORE_FULL``
+       in ``login_queue_full_1``, and no frame is dropped as ``DROP_STORE_FULL``. With ``+others=0`` no
+       connection is added, so the steps run on a queue that is not full, which checks the run itself
    * - ``rx_line_rate``
      - eight sessions of one IPv4 connection without timestamps, half with a VLAN tag, a READ on each, then
        512 pure ACKs of 64 bytes (8 beats) back to back with no idle cycle, in turn on the eight connections
