@@ -119,12 +119,17 @@ task automatic scenario_exception_queue_drop();
   $display("%s: TASK REASSIGN of ITT 0x%08x taken and kept at cycle %0d", env.name, read_a.itt,
            cw_tb_time::cycle);
 
+  // Every other free index past its handshake, handover deferred
+  hosts.push_back(first);
+  exception_defer(env, params, other_count, hosts, 2, others, leaders, leader_count);
+
   // Reinstate the second as far as its final login
   hook = new();
   hook.fw = env.fw;
   hook.old_index = link_b.index;
   env.fw.login_hook = hook;
   erl_queue_old = link_b;
+  env.fw.defer_handover = 0;
   fork
     erl_queue_reinstate(env);
   join_none
@@ -136,9 +141,7 @@ task automatic scenario_exception_queue_drop();
   exception_popping = 0;
   repeat (200) @(posedge clk);
 
-  // Every other free index logs in, and the queue fills
-  hosts.push_back(first);
-  exception_defer(env, params, other_count, hosts, 2, others, leaders, leader_count);
+  // The deferred connections log in, and the queue fills
   login_jobs.delete();
   login_job_leaders.delete();
   login_jobs_done = 0;
