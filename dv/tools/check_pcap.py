@@ -445,17 +445,16 @@ def main():
             if flag in layers and flag not in allowed:
                 failures.append(f"{label}: {flag} not allowed in this test")
 
-        # A reset from the block is allowed only on a connection the test gave up
-        reset_allowed = (from_target and first(layers, "tcp.flags.reset") in ("1", "True") and
-                         int(destination_port) in args.allow_reset)
+        # A reset from the block is allowed only on a connection the test gave up, and one from
+        # the initiator only where the test sends it
+        is_reset = first(layers, "tcp.flags.reset") in ("1", "True")
+        reset_allowed = is_reset and from_target and int(destination_port) in args.allow_reset
         if reset_allowed:
             print(f"check_pcap: {label}: reset of the given-up connection to port {destination_port}")
-
-        # A reset from the initiator only where the test aborts the connection
-        if (not from_target and source_port and first(layers, "tcp.flags.reset") in ("1", "True")
-                and int(source_port) in args.allow_peer_reset):
+        if (is_reset and source_port and not from_target and
+                int(source_port) in args.allow_peer_reset):
             reset_allowed = True
-            print(f"check_pcap: {label}: reset of the aborted connection from port {source_port}")
+            print(f"check_pcap: {label}: reset from initiator port {source_port}")
 
         # Sequence-group warnings must come from a known analysis item
         known = any(flag in layers for flag in LOSS_FLAGS + WINDOW_FLAGS + OTHER_FLAGS)

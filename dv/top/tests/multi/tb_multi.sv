@@ -24,6 +24,7 @@ module tb_multi;
   `include "multi_login_queue.svh"
   `include "multi_event_queue.svh"
   `include "multi_event_backlog.svh"
+  `include "multi_exception_queue.svh"
 
   // Pick the scenario from the run line
   initial begin : main
@@ -52,6 +53,7 @@ module tb_multi;
       "login_queue": scenario_login_queue();
       "event_queue": scenario_event_queue();
       "event_backlog": scenario_event_backlog();
+      "exception_queue": scenario_exception_queue();
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase
 
