@@ -52,15 +52,20 @@ failures, so they do not fail CI.
        after the flood and stays closed although 182 of 183 zero-window probes are answered, and 863 pings are
        neither answered nor refused. The cause has not been found. The block also takes the byte of a
        zero-window probe when the advertised window is zero only because the window field is rounded down
-       at the window scale (``multi/flood_nops_1`` once failed on that, and passes on this version).
+       at the window scale (see ``erl/flood_logout`` below).
    * - ``loss/flood_wrap``
      - A flood of 6,000 pings across the sequence wrap. One frame is dropped as ``DROP_STORE_FULL`` and the
        block sends duplicate ACKs that no segment asked for. The run passed on the previous version of the
        design, and the change that moves it was not isolated.
-   * - ``erl/flood_logout``
-     - A flood of pings followed by a Logout Request. Every check of the run passes, but tshark reports a
-       lost segment and its ACK on two frames with no impairment to explain them, so ``check_pcap.py``
-       fails. The run passed on the previous version of the design, and the cause has not been looked into.
+   * - ``erl/flood_logout``, ``multi/flood_nops_1``
+     - A flood of pings followed by a Logout Request, and a flood of 1,000 pings on one connection. Every
+       check of the runs passes, but tshark reports a lost segment and its ACK on two frames with no
+       impairment to explain them, so ``check_pcap.py`` fails. In both captures the initiator sends a
+       one-byte zero-window probe while the block advertises a window field of 0, the block takes the byte
+       (its window is above zero, rounded down at the window scale) and acknowledges it, and tshark, which
+       does not count the byte of a zero-window probe, flags the initiator's next segment as following a
+       lost one. ``multi/flood_nops_1`` passed on the previous version of the design and ``erl/flood_logout``
+       on the one before it. Which change moves the probe onto a zero window field was not isolated.
    * - ``loss/flood_reorder``, ``loss/flood_loss``
      - One connection floods pings beside READs and WRITEs, with frames reordered and duplicated, or 1% of
        frames lost both ways. Answers, Rejects and data are right, but 67 (``flood_reorder``) and 45
