@@ -48,8 +48,7 @@ module cw_pdurx_checker
     input parse_phase_e          parse_phase,
     input pdu_len_t              parse_remaining,
     input logic            [2:0] skid_count,
-    input logic                  firmware_valid,
-    input logic                  firmware_held
+    input logic                  firmware_valid
 );
 
   localparam int unsigned MaxGroupBytes = 256;
@@ -143,8 +142,8 @@ module cw_pdurx_checker
       parse_phase != PARSE_STOPPED |-> parse_remaining != '0)
   else $error("cw_pdurx: parser in a phase with no bytes left");
 
-  assert property (@(posedge clk) disable iff (!rst_n) firmware_valid |-> firmware_held && busy)
-  else $error("cw_pdurx: fw_header offered while its connection goes on");
+  assert property (@(posedge clk) disable iff (!rst_n) firmware_valid |-> busy)
+  else $error("cw_pdurx: fw_header offered while the unit is idle");
 
   assert property (@(posedge clk) disable iff (!rst_n) skid_count <= 3'd4)
   else $error("cw_pdurx: beat skid overflow");
@@ -219,7 +218,5 @@ bind cw_pdurx cw_pdurx_checker u_cw_pdurx_checker (
     .parse_phase      (u_parse.state_q.phase),
     .parse_remaining  (u_parse.state_q.remaining),
     .skid_count       (u_place.skid_count_q),
-    .firmware_valid   (fw_header.valid),
-    .firmware_held    (u_parse.waiting_q[u_park.current_q] ||
-        (u_parse.mode_q == 2'd2 && u_parse.state_q.conn == u_park.current_q))
+    .firmware_valid   (fw_header.valid)
 );

@@ -281,7 +281,6 @@ module cw_pdurx
   logic         [ConnCount-1:0] parse_waiting;
   logic                        release_valid;
   conn_t                       release_conn;
-  logic         [ConnCount-1:0] firmware_parked;
 
   cw_pdurx_parse u_parse (
       .clk             (clk),
@@ -297,7 +296,6 @@ module cw_pdurx
       .context_pop     (context_pop),
       .stop_valid      (stop_valid_q),
       .stop_conn       (stop_conn_q),
-      .firmware_parked (firmware_parked),
       .stop_taken      (stop_taken),
       .resolve_valid   (resolve_valid),
       .resolve         (resolve),
@@ -323,12 +321,9 @@ module cw_pdurx
   logic           writes_idle;
   logic           park_valid;
   conn_t          park_conn;
+  park_place_e    park_place;
   park_record_t   park_record;
-  logic           return_valid;
-  logic           return_cancel;
-  conn_t          return_conn;
-  park_record_t   return_record;
-  logic           return_taken;
+  logic           [ParkPlaces-1:0][ConnCount-1:0] parked;
   logic           park_busy;
 
   // Connection settings for the check stage, written when a connection is opened or updated
@@ -367,12 +362,9 @@ module cw_pdurx
       .error_room    (error_room),
       .park_valid    (park_valid),
       .park_conn     (park_conn),
+      .park_place    (park_place),
       .park_record   (park_record),
-      .return_valid  (return_valid),
-      .return_cancel (return_cancel),
-      .return_conn   (return_conn),
-      .return_record (return_record),
-      .return_taken  (return_taken),
+      .parked        (parked),
       .writes_idle   (writes_idle),
       .limit_write   (limit_write),
       .limit_conn    (open_conn),
@@ -387,18 +379,14 @@ module cw_pdurx
       .rst_n         (rst_n),
       .park_valid    (park_valid),
       .park_conn     (park_conn),
+      .park_place    (park_place),
       .park_record   (park_record),
       .drop_valid    (stop_taken),
       .drop_conn     (stop_conn_q),
-      .parked        (firmware_parked),
+      .parked        (parked),
       .firmware_valid(fw_header.valid),
       .firmware      (fw_header.data),
       .firmware_ready(fw_header.ready),
-      .return_valid  (return_valid),
-      .return_cancel (return_cancel),
-      .return_conn   (return_conn),
-      .return_record (return_record),
-      .return_taken  (return_taken),
       .busy          (park_busy)
   );
 

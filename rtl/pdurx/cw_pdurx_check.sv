@@ -40,12 +40,9 @@ module cw_pdurx_check
     // immediate requests without data, parked until fw takes them
     output logic                          park_valid,
     output conn_t                         park_conn,
+    output park_place_e                   park_place,
     output park_record_t                  park_record,
-    input  logic                          return_valid,
-    input  logic                          return_cancel,
-    input  conn_t                         return_conn,
-    input  park_record_t                  return_record,
-    output logic                          return_taken,
+    input  logic           [ParkPlaces-1:0][ConnCount-1:0] parked,
     input  logic                          writes_idle,
     // target MaxRecvDataSegmentLength of a connection, written at its open or update
     input  logic                          limit_write,
@@ -137,7 +134,7 @@ module cw_pdurx_check
   logic group_open_q;
 
   assign releasing = header_state_q == HEADER_RESOLVE && header_parked_q;
-  assign dispatch_busy = header_state_q != HEADER_IDLE || return_valid;
+  assign dispatch_busy = header_state_q != HEADER_IDLE;
   assign needs_place = header_state_q inside {HEADER_RECORD, HEADER_REJECT, HEADER_REJECT_DRAIN,
       HEADER_REJECT_REPORT} || releasing;
   assign place_owned = needs_place && (place_claimed_q || !group_open_q);
@@ -407,14 +404,20 @@ module cw_pdurx_check
   // Send a good header that task must see straight from the run, skipping the decode cycle
   assign direct_request = header_ok && needs_task(bhs_next);
 
-  // Judge the task's answer in the cycle it arrives
+  // Judge the task's answer in the cycle it arrives. A request for fw whose park place is taken
+  // is refused like an immediate request that finds no entry.
   logic            place_allowed;
+  park_place_e     header_place;
+  logic            place_refused;
   logic            names_entry;
   logic            limit_ok;
   logic            wants_record;
   resolve_t        answer;
 
   assign place_allowed = response.verdict inside {HDR_ACCEPT, HDR_TO_FIRMWARE, HDR_PING};
+  assign header_place = opcode == 6'(OP_TMF_REQ) ? PARK_MANAGEMENT : PARK_OTHER;
+  assign place_refused = response.verdict == HDR_HEADER_TO_FIRMWARE &&
+      parked[header_place][header_conn_q];
 
   // Only these verdicts come with an entry, and a login's task index is its session
   assign names_entry = response.verdict inside {HDR_ACCEPT, HDR_TO_FIRMWARE, HDR_TASK_SET_FULL} &&
@@ -433,7 +436,7 @@ module cw_pdurx_check
     answer.task_index = response.task_index;
     answer.task_valid = names_entry;
     answer.end_wanted = 1'b1;
-    answer.format_error = (place_allowed && !limit_ok) || too_long ||
+    answer.format_error = (place_allowed && !limit_ok) || too_long || place_refused ||
         response.verdict inside {HDR_PROTOCOL_ERROR, HDR_TOO_MANY_IMMEDIATE};
     answer.control_offset = response.verdict == HDR_PING ? control_offset_t'(PingAreaOffset) :
         control_offset_t'(LoginDataOffset);
@@ -451,17 +454,6 @@ module cw_pdurx_check
     end else begin
       answer.dest = response.verdict == HDR_PING ? DEST_PING_SKIP : DEST_DISCARD;
     end
-  end
-
-  // Rebuild the answer to a request that comes back from fw
-  resolve_t returned_answer;
-
-  always_comb begin
-    returned_answer                = '0;
-    returned_answer.task_index     = return_record.task_index;
-    returned_answer.end_wanted     = 1'b1;
-    returned_answer.control_offset = control_offset_t'(LoginDataOffset);
-    returned_answer.dest           = DEST_DISCARD;
   end
 
   // Report errors found at the header
@@ -495,8 +487,8 @@ module cw_pdurx_check
   rx_error_t      answer_error;
   rx_error_kind_e answer_kind;
 
-  assign answer_kind = response.verdict == HDR_TOO_MANY_IMMEDIATE && !too_long ? RXERR_IMMEDIATE :
-      RXERR_FORMAT;
+  assign answer_kind = (response.verdict == HDR_TOO_MANY_IMMEDIATE || place_refused) && !too_long ?
+      RXERR_IMMEDIATE : RXERR_FORMAT;
 
   always_comb begin
     answer_error            = '0;
@@ -580,12 +572,7 @@ module cw_pdurx_check
 
   // Keep the dispatched header apart from the running registers, which the next chunk reloads
   always_ff @(posedge clk) begin
-    if (return_taken) begin
-      header_bhs_q     <= return_record.bhs;
-      header_session_q <= return_record.session;
-      header_digest_q  <= return_record.header_digest;
-      data_digest_q    <= return_record.data_digest;
-    end else if (header_state_q == HEADER_IDLE && run_step && sub_beat.header_done) begin
+    if (header_state_q == HEADER_IDLE && run_step && sub_beat.header_done) begin
       request_q        <= header_request(bhs_next, sub_beat.conn, parse_state.session);
       header_bhs_q     <= bhs_next;
       header_session_q <= parse_state.session;
@@ -608,11 +595,7 @@ module cw_pdurx_check
       error_valid_q <= 1'b0;
       case (header_state_q)
         HEADER_IDLE: begin
-          if (return_taken) begin
-            header_state_q  <= HEADER_RESOLVE;
-            header_conn_q   <= return_conn;
-            header_parked_q <= return_record.header_parked;
-          end else if (data_failed) begin
+          if (data_failed) begin
             reject_resolve_q <= 1'b0;
             header_state_q   <= HEADER_REJECT;
           end else if (run_step && sub_beat.header_done) begin
@@ -651,7 +634,7 @@ module cw_pdurx_check
             end
           end
         end
-        HEADER_FIRMWARE: header_state_q <= HEADER_IDLE;
+        HEADER_FIRMWARE: header_state_q <= HEADER_RESOLVE;
         HEADER_RECORD: begin
           if (advance && place_owned) begin
             record_word_q <= record_word_q + 3'd1;
@@ -692,11 +675,6 @@ module cw_pdurx_check
   // Hold the header's data
   always_ff @(posedge clk) begin
     case (header_state_q)
-      HEADER_IDLE: begin
-        if (return_taken) begin
-          resolve_q <= returned_answer;
-        end
-      end
       HEADER_DECODE: begin
         resolve_q <= local_answer;
         error_q   <= header_error;
@@ -772,22 +750,17 @@ module cw_pdurx_check
   assign error_valid    = error_valid_q;
   assign error          = error_q;
 
-  // Park the header of an immediate request without data until fw has room, so the dispatch
-  // goes on with other connections. It comes back here once fw has taken it and is then resolved
-  // or released like any answer.
+  // Park the header of an immediate request without data until fw takes it, and end the PDU at
+  // once, so the connection goes on while fw has no room
   always_comb begin
-    park_record               = '0;
-    park_record.header_parked = header_parked_q;
-    park_record.header_digest = header_digest_q;
-    park_record.data_digest   = data_digest_q;
-    park_record.session       = header_session_q;
-    park_record.task_index    = resolve_q.task_index;
-    park_record.bhs           = header_bhs_q;
+    park_record         = '0;
+    park_record.session = header_session_q;
+    park_record.bhs     = header_bhs_q;
   end
 
-  assign park_valid   = header_state_q == HEADER_FIRMWARE;
-  assign park_conn    = header_conn_q;
-  assign return_taken = header_state_q == HEADER_IDLE && return_valid && !return_cancel;
+  assign park_valid = header_state_q == HEADER_FIRMWARE;
+  assign park_conn  = header_conn_q;
+  assign park_place = header_place;
   assign busy           = header_state_q != HEADER_IDLE || item_valid_q || error_valid_q;
 
 endmodule

@@ -23,7 +23,6 @@ module cw_pdurx_parse
     output logic                         context_pop,
     input  logic                         stop_valid,
     input  conn_t                        stop_conn,
-    input  logic         [ConnCount-1:0] firmware_parked,
     output logic                         stop_taken,
     input  logic                         resolve_valid,
     input  resolve_t                     resolve,
@@ -97,16 +96,12 @@ module cw_pdurx_parse
   logic take_beat;
 
   // A stop or a new chunk of a connection whose header is still at task waits for the answer,
-  // while chunks of other connections go on. A stop of a connection whose request waits for fw
-  // is taken at once and drops the request.
-  logic [ConnCount-1:0] stop_blocked;
-  logic                 stop_in_wait;
+  // while chunks and stops of other connections go on
+  logic stop_in_wait;
 
-  assign stop_blocked = waiting_q & ~firmware_parked;
   assign stop_in_wait = mode_q == MODE_WAIT && state_q.conn == stop_conn;
   assign take_resolve = mode_q == MODE_WAIT && resolve_valid;
-  assign take_stop = !take_resolve && stop_valid && !stop_blocked[stop_conn] &&
-      !(stop_in_wait && !firmware_parked[stop_conn]);
+  assign take_stop = !take_resolve && stop_valid && !waiting_q[stop_conn] && !stop_in_wait;
   assign take_beat = mode_q != MODE_WAIT && !take_stop && head_valid &&
       (mode_q == MODE_RUN || (context_valid && !waiting_q[head.conn]));
 
@@ -365,11 +360,8 @@ module cw_pdurx_parse
         end
       end else if (take_stop) begin
         sub_valid_q <= 1'b1;
-        if (mode_q != MODE_IDLE && state_q.conn == stop_conn) begin
+        if (mode_q == MODE_RUN && state_q.conn == stop_conn) begin
           state_q.phase <= PARSE_STOPPED;
-        end
-        if (stop_in_wait) begin
-          mode_q <= MODE_RUN;
         end
       end else if (take_beat) begin
         state_q        <= beat_state;
@@ -420,9 +412,6 @@ module cw_pdurx_parse
     end else begin
       if (release_valid) begin
         waiting_q[release_conn] <= 1'b0;
-      end
-      if (stop_taken) begin
-        waiting_q[stop_conn] <= 1'b0;
       end
       if (park) begin
         waiting_q[head.conn] <= 1'b1;

@@ -119,13 +119,17 @@ package cw_pdurx_pkg;
     logic            end_wanted;
   } resolve_t;
 
-  // Immediate request without data that waits for fw, check stage to the park
+  // Park places of a connection for immediate requests without data that wait for fw, as
+  // RFC 7143 section 4.2.2.1 asks a target to take one Task Management and one other request
+  localparam int unsigned ParkPlaces = 2;
+
+  typedef enum logic {
+    PARK_MANAGEMENT,
+    PARK_OTHER
+  } park_place_e;
+
   typedef struct packed {
-    logic                header_parked;
-    logic                header_digest;
-    logic                data_digest;
     sess_t               session;
-    task_t               task_index;
     logic [BhsWidth-1:0] bhs;
   } park_record_t;
 
