@@ -437,12 +437,24 @@ module tb_pdurx;
   bit       ends_held = 1'b0;
   bit       firmware_held = 1'b0;
 
+  // Tell whether an earlier request of the connection holds the park place that a request needs
+  function automatic bit place_taken(pdu_c pdu);
+    foreach (conn_pdus[pdu.conn][index]) begin
+      pdu_c other = conn_pdus[pdu.conn][index];
+      if (other != pdu && other.answered && other.firmware_wanted && !other.firmware_seen &&
+          (other.opcode == OP_TMF_REQ) == (pdu.opcode == OP_TMF_REQ))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic void answer(pdu_c pdu);
     hdr_rsp_t response = '0;
     int pick = $urandom % 100;
     int limit;
     bit place;
     bit limit_ok;
+    bit refused = 1'b0;
     int base_offset = 0;
     rx_error_t error = '0;
     response.conn = conn_t'(pdu.conn);
@@ -467,6 +479,14 @@ module tb_pdurx;
         response.verdict = pdu.dsl != 0 && area_held[pdu.conn] ? HDR_TOO_MANY_IMMEDIATE : HDR_PING;
       end
       if (pdu.verdict_given) response.verdict = pdu.wanted_verdict;
+      // pdurx parks one Task Management and one Text or Logout request per connection. A request
+      // whose place is taken is refused while firmware holds the queue. Otherwise firmware may
+      // free the place before the answer arrives, so the model answers it with a discard.
+      if (response.verdict == HDR_HEADER_TO_FIRMWARE && place_taken(pdu)) begin
+        pdu.firmware_wanted = 1'b0;
+        if (firmware_held) refused = 1'b1;
+        else response.verdict = HDR_DISCARD;
+      end
       if (response.verdict == HDR_HEADER_TO_FIRMWARE) begin
         response.task_index = '0;
         limit = 0;
@@ -509,7 +529,7 @@ module tb_pdurx;
 
     place = response.verdict inside {HDR_ACCEPT, HDR_TO_FIRMWARE, HDR_PING};
     limit_ok = base_offset + pdu.dsl <= limit;
-    pdu.format_error = (place && !limit_ok) ||
+    pdu.format_error = (place && !limit_ok) || refused ||
         response.verdict inside {HDR_PROTOCOL_ERROR, HDR_TOO_MANY_IMMEDIATE};
 
     // Header record of a request for firmware: a login's at the start of its slot, any other's at
@@ -537,7 +557,8 @@ module tb_pdurx;
     error.task_valid = names_entry(pdu);
     error.bhs = pdu.bhs_bits();
     if (pdu.format_error) begin
-      error.kind = response.verdict == HDR_TOO_MANY_IMMEDIATE ? RXERR_IMMEDIATE : RXERR_FORMAT;
+      error.kind = response.verdict == HDR_TOO_MANY_IMMEDIATE || refused ? RXERR_IMMEDIATE :
+          RXERR_FORMAT;
       pdu.errors.push_back(error);
     end
     if (pdu.data_bad) begin
@@ -1816,18 +1837,24 @@ module tb_pdurx;
     return end_ptr[conn] >= conn_pdus[conn].size();
   endfunction
 
-  // Park requests of two connections while the exception queue stays full. Data-Out of a third
-  // connection and commands of a fourth must flow past them, a stop of a parked connection must
-  // drop its request and be reported, and an open behind that stop and a later update must
-  // complete, all before firmware pops anything.
-  task automatic firmware_parked_phase();
+  // Park requests of two connections while the exception queue stays full, with a Task
+  // Management and a Text request on the first. Commands behind them on the first connection,
+  // Data-Out of a third and commands of a fourth must flow past them. With a refused request, a
+  // Logout follows on the first connection while both its places are taken and must be answered
+  // by a Reject at once. A stop of a parked connection must drop its requests and be reported, and
+  // an open behind that stop and a later update must complete, all before firmware pops anything.
+  task automatic firmware_parked_phase(bit refuse);
     int     parked_conns[2] = '{0, 2};
     int     data_conn = 1;
     int     command_conn = 3;
+    int     flowing[3] = '{0, 1, 3};
+    int     first[3];
     int     limit = 4000;
-    int     first;
+    int     rejects_before;
+    bit     queued;
     longint started;
-    pdu_c   dropped;
+    pdu_c   dropped[$];
+    pdu_c   refused;
     chunk_t chunk;
     fresh_connections();
     clear_traffic();
@@ -1843,35 +1870,52 @@ module tb_pdurx;
       chunk.bytes = streams[conn];
       chunks.push_back(chunk);
     end
-    dropped = conn_pdus[parked_conns[0]][0];
+    dropped.push_back(conn_pdus[parked_conns[0]][0]);
+    first[0] = streams[parked_conns[0]].size();
 
-    // Follow with Data-Out and commands in chunks that alternate between the two connections
+    // Take the second place of the first connection, then refuse a third request
+    dropped.push_back(firmware_request(parked_conns[0], int'(OP_TEXT_REQ)));
+    conn_pdus[parked_conns[0]].push_back(dropped[1]);
+    if (refuse) begin
+      refused = firmware_request(parked_conns[0], int'(OP_LOGOUT_REQ));
+      conn_pdus[parked_conns[0]].push_back(refused);
+    end
+
+    // Follow with commands and Data-Out in chunks that alternate between the connections
     for (int index = 0; index < 12; index++) begin
+      conn_pdus[parked_conns[0]].push_back(make_pdu(
+          parked_conns[0], 1'b0, int'(OP_SCSI_CMD), chance(50) ? int'($urandom % 1000) : 0));
       conn_pdus[data_conn].push_back(
           make_pdu(data_conn, 1'b0, int'(OP_DATA_OUT), 1 + int'($urandom % 1500)));
       conn_pdus[command_conn].push_back(
           make_pdu(command_conn, 1'b0, int'(OP_SCSI_CMD), chance(50) ? int'($urandom % 1000) : 0));
     end
-    first = 0;
-    while (first < streams[data_conn].size() || first < streams[command_conn].size()) begin
-      for (int pick = 0; pick < 2; pick++) begin
-        int conn = pick == 0 ? data_conn : command_conn;
-        if (first >= streams[conn].size()) continue;
+    first[1] = 0;
+    first[2] = 0;
+    do begin
+      queued = 1'b0;
+      foreach (flowing[pick]) begin
+        int conn = flowing[pick];
+        if (first[pick] >= streams[conn].size()) continue;
         chunk.conn = conn;
         chunk.bytes.delete();
-        for (int position = first; position < first + 300 && position < streams[conn].size();
-             position++)
+        for (int position = first[pick];
+             position < first[pick] + 300 && position < streams[conn].size(); position++)
         chunk.bytes.push_back(streams[conn][position]);
         chunks.push_back(chunk);
+        first[pick] += 300;
+        queued = 1'b1;
       end
-      first += 300;
-    end
+    end while (queued);
+    rejects_before = checked_rejects;
     $display("[%0d] %0d chunks queued, requests parked on connections %0d and %0d", cycle,
              chunks.size(), parked_conns[0], parked_conns[1]);
 
-    // Every PDU of the flowing connections must end while firmware pops nothing
+    // Every PDU of the flowing connections, the parked ones included, must end while firmware
+    // pops nothing
     started = cycle;
-    while (!connection_done(data_conn) || !connection_done(command_conn) || chunks.size() != 0)
+    while (!connection_done(parked_conns[0]) || !connection_done(parked_conns[1]) ||
+           !connection_done(data_conn) || !connection_done(command_conn) || chunks.size() != 0)
     begin
       @(negedge clk);
       if (cycle - started > longint'(limit))
@@ -1879,16 +1923,18 @@ module tb_pdurx;
                        limit, waiting_for()));
     end
     if (!fw_header.valid) fail("no parked request offered to firmware");
-    foreach (parked_conns[index])
-    if (conn_pdus[parked_conns[index]][0].firmware_seen || !conn_pdus[parked_conns[index]][0].answered)
-      fail($sformatf("request of connection %0d not parked", parked_conns[index]));
-    $display("[%0d] %0d PDUs of connections %0d and %0d ended past the parked requests", cycle,
-             conn_pdus[data_conn].size() + conn_pdus[command_conn].size(), data_conn,
-             command_conn);
+    foreach (dropped[index])
+    if (dropped[index].firmware_seen || !dropped[index].answered || !dropped[index].firmware_wanted)
+      fail($sformatf("request PDU %0d not parked", dropped[index].id));
+    // The refused request's RXERR_IMMEDIATE was matched when it was taken
+    if (refuse && (refused.firmware_wanted || !refused.format_error || refused.errors.size() != 0))
+      fail("third request of a connection not refused by a Reject");
+    $display("[%0d] %0d PDUs ended past the parked requests, %0d rejects", cycle,
+             conn_pdus[parked_conns[0]].size() + conn_pdus[data_conn].size() +
+                 conn_pdus[command_conn].size(), checked_rejects - rejects_before);
 
-    // Stop a parked connection, which drops its request, and reopen it behind the stop
-    dropped.firmware_wanted = 1'b0;
-    dropped.end_wanted = 1'b0;
+    // Stop a parked connection, which drops its requests, and reopen it behind the stop
+    foreach (dropped[index]) dropped[index].firmware_wanted = 1'b0;
     send_command_within(1'b1, CONN_STOP, parked_conns[0], 1000);
     send_command_within(1'b0, CONN_OPEN, parked_conns[0], 1000);
     started = cycle;
@@ -1962,8 +2008,8 @@ module tb_pdurx;
       $display("TEST PASSED");
       $finish;
     end
-    if ($test$plusargs("firmware_parked")) begin
-      firmware_parked_phase();
+    if ($test$plusargs("firmware_parked") || $test$plusargs("firmware_refused")) begin
+      firmware_parked_phase($test$plusargs("firmware_refused"));
       $display("TEST PASSED");
       $finish;
     end
