@@ -168,8 +168,9 @@ The answer ``hdr_rsp`` decides where the data segment goes.
      - data discarded, ``RXERR_IMMEDIATE``
    * - ``HDR_HEADER_TO_FIRMWARE``
      - not given
-     - the request is parked until fw takes its BHS on ``fw_header`` (an immediate request without
-       data), then the PDU ends
+     - the PDU ends at once and its BHS is parked until fw takes it on ``fw_header`` (an immediate
+       request without data). If the connection's place for the request is taken,
+       ``RXERR_IMMEDIATE`` and the PDU ends with commit = 0
    * - ``HDR_PING``
      - not given
      - data at ``data_addr`` (the ping area, control area + 16 KiB), no record. The PDU ends as a
@@ -201,27 +202,31 @@ Requests for firmware
 ^^^^^^^^^^^^^^^^^^^^^
 
 An immediate Text, Task Management or Logout request without data that task answers with
-``HDR_HEADER_TO_FIRMWARE`` leaves the dispatch at once. The check stage writes its BHS, session,
-digest flags and task index to the connection's entry of a 64-entry park table (``cw_sram_1r1w``)
-and sets the connection's bit in a 64-bit parked vector. The dispatch then goes on with the headers
-of other connections, so a full exception queue in fw holds back only the connections that have a
-parked request.
+``HDR_HEADER_TO_FIRMWARE`` is ended at once and only its header waits for fw. The check stage writes
+its BHS and session to a park table of 128 entries (``cw_sram_1r1w``), which gives every connection
+one place for a Task Management request and one for a Text or Logout request, the two immediate
+requests that RFC 7143 (section 4.2.2.1) asks a target to accept on a connection. A bit per place
+marks it taken. The request is then released or resolved like any answer without data: its
+``pdu_end`` (commit = 1, task_valid = 0) leaves through the place stage, the context is written back,
+the connection's wait bit clears and its later chunks go on. Nothing in the receive path therefore
+waits for fw, also while its exception queue is full.
 
-A round-robin arbiter picks one parked connection at a time, reads its entry and offers the header
-on ``fw_header``. Once fw has taken it, the entry goes back to the dispatch, which takes it ahead of
-the next header as soon as it is idle, and it is then applied like any answer: a parked header is
-released with its ``pdu_end``, and a header in mid-chunk resolves the waiting parser. Requests of
-different connections can therefore reach fw in another order than they arrived.
+A request whose place is already taken is refused in the same way as an immediate request that task
+answers with ``HDR_TOO_MANY_IMMEDIATE``. Its header digest has already been checked, it has no data
+to skip, ``RXERR_IMMEDIATE`` is reported with the BHS (so erl sends a Reject with reason 0x06) and the
+PDU ends with commit = 0. The place is read in the cycle the answer arrives, so a place that fw frees
+in that cycle counts as taken.
 
-The later bytes of a connection with a parked request wait as behind a header at task. A request
-that ended its chunk keeps the connection's wait bit set, so the next chunk of that connection waits
-at the head of the input. A request with more bytes of its chunk behind it holds the parser.
+A round-robin arbiter picks one connection with a parked request at a time, reads the entry and
+offers the header on ``fw_header``. When both places of a connection are taken, the older request is
+offered first, so fw sees the requests of one connection in the order they arrived. Requests of
+different connections can reach fw in another order, and a parked request can reach fw after the PDUs
+that follow it on its connection have ended. The place is free once fw has taken the header.
 
-A stop of a connection with a parked request is taken at once, also while the parser waits for
-that request. It clears the parked bit and the wait bit and withdraws the offer on ``fw_header`` if
-that request is being offered. The request then gets no ``pdu_end``, and the rest of its chunk is
-dropped as for any stopped connection. A header that fw takes in the cycle of the stop stays with
-fw. ``busy`` stays set while a request is parked.
+A stop of a connection is taken as soon as no header of the connection is at task. It clears both
+places of the connection and withdraws the offer on ``fw_header`` if one of its requests is being
+offered, so fw never sees a parked request of a stopped connection. A header that fw takes in the
+cycle of the stop stays with fw. ``busy`` stays set while a request is parked.
 
 PDU end
 ^^^^^^^
@@ -331,8 +336,8 @@ connection whose open or update is held.
 ``CONN_STOP`` and ``CONN_DROP`` (from fw or erl) set the connection's bit in a pending vector of 64
 bits and are done at once. The parse stage takes pending stops one at a time, in round-robin
 order over the connections, as soon as it advances and the connection has no header at task. This
-includes a stop taken while the parser waits for the answer to another connection's header, and a
-stop of a connection whose request is parked for fw (see Requests for firmware). Taking the stop marks the
+includes a stop taken while the parser waits for the answer to another connection's header. A stop
+also drops the requests the connection has parked for fw (see Requests for firmware). Taking the stop marks the
 connection stopped, and a stop marker then travels down the pipeline behind every byte already
 taken, closes the open write, and the connection is reported on ``stopped`` after every write
 before it has completed. Chunks of a stopped connection are consumed and dropped. Two stops of one
@@ -354,8 +359,8 @@ issued. It stores ``target_max_recv_dsl`` and writes the context back with ``hea
 context again, so the new digests apply from the next byte. A stopped connection stays
 stopped.
 
-An open or update of a connection that still has a chunk in the unit, a header at task, a
-request parked for fw or a pending stop waits for the pipeline, and so does the next open or update. Firmware opens a
+An open or update of a connection that still has a chunk in the unit, a header at task or a
+pending stop waits for the pipeline, and so does the next open or update. Firmware opens a
 connection only after its down event, which follows its ``stopped`` report, and updates it only
 when the initiator waits for the final Login Response, so the documented procedures are not
 expected to give either case.
@@ -381,8 +386,8 @@ Ordering and hazards
   the stop.
 * The unit holds one header at a time, so ``hdr_req`` and ``hdr_rsp`` alternate.
 * Bytes, PDU ends and errors of one connection stay in stream order, because a connection with a
-  header at task or a request parked for fw takes no further chunk until the answer has been
-  applied. A connection with a header at task also takes no stop until then.
+  header at task takes no further chunk and no stop until the answer has been applied. A request
+  parked for fw holds nothing of its connection.
 * A write-back and a later read of the same context are resolved inside the unit, as described
   under Context.
 
@@ -470,24 +475,27 @@ two bits must then stay set for 300 cycles and clear once the errors are taken. 
 gates the unit's clock on ``busy`` and the valid of every input, as the top level does, and a run
 fails when the vector changes after a cycle without ``busy`` or when the clock never stopped.
 
-Two runs keep ``fw_header`` from being taken, as fw does while its exception queue is full. In
+Three runs keep ``fw_header`` from being taken, as fw does while its exception queue is full. In
 ``firmware_held`` an immediate Task Management request of connection 0 is parked and a Command PDU
 of connection 1 follows it. A stop of connection 3, which has no traffic, must be reported within
-2,000 cycles. In ``firmware_parked`` connections 0 and 2 each park a request that ends its chunk, and
-12 Data-Out PDUs of connection 1 and 12 Command PDUs of connection 3 follow in chunks of 300 bytes.
-Every one of those PDUs must end within 4,000 cycles, before fw has taken either request.
+2,000 cycles. In ``firmware_parked`` connection 0 parks a Task Management request that ends its
+chunk and connection 2 a Text request. A Text request of connection 0 follows in mid-chunk and takes
+its second place, and 12 Command PDUs of connection 0, 12 Data-Out PDUs of connection 1 and 12
+Command PDUs of connection 3 follow in chunks of 300 bytes. Every one of those PDUs, the parked
+requests included, must end within 4,000 cycles, before fw has taken any request.
 erl then stops connection 0 and firmware reopens it behind the pending stop. The stop must be
 reported, the open must write a fresh context, and a ``CONN_UPDATE`` of connection 3 must be taken
 within 1,000 cycles and reach the stored context. Once ``fw_header`` is taken again, exactly the
-request of connection 2 must reach fw and end.
+request of connection 2 must reach fw. ``firmware_refused`` is the same with an immediate Logout
+request of connection 0 after its Text request, while both places of the connection are taken. It
+must be reported as ``RXERR_IMMEDIATE`` and end with commit = 0 within the same bound. In the random
+runs the task model lets pdurx refuse a request only while fw holds ``fw_header``, and otherwise
+discards a request whose place it finds taken, because fw may free the place before the answer.
 
 Not built yet
 ^^^^^^^^^^^^^
 
-* A header that does not end its chunk still holds every connection for the task round trip, and
-  for as long as fw takes no header when it is a request parked for fw. Parking it would need its
-  chunk's remaining beats set aside from the input FIFO.
-* A chunk of a connection with a parked request that reaches the head of the input holds the chunks
-  of every connection behind it until fw takes the request or the connection is stopped.
+* A header that does not end its chunk still holds every connection for the task round trip.
+  Parking it would need its chunk's remaining beats set aside from the input FIFO.
 * The dispatch holds one header at a time. A second header waits for the first answer.
 * AHS contents are not passed to task or firmware.
