@@ -219,13 +219,13 @@ in that cycle counts as taken.
 
 A round-robin arbiter picks one connection with a parked request at a time, reads the entry and
 offers the header on ``fw_header``. When both places of a connection are taken, the older request is
-offered first, so fw sees the requests of one connection in the order they arrived. Requests of
+offered first, so fw sees the parked requests of one connection in the order they arrived. Requests of
 different connections can reach fw in another order, and a parked request can reach fw after the PDUs
 that follow it on its connection have ended. The place is free once fw has taken the header.
 
 A stop of a connection is taken as soon as no header of the connection is at task. It clears both
 places of the connection and withdraws the offer on ``fw_header`` if one of its requests is being
-offered, so fw never sees a parked request of a stopped connection. A header that fw takes in the
+offered, so no parked request of a stopped connection is offered again. A header that fw takes in the
 cycle of the stop stays with fw. ``busy`` stays set while a request is parked.
 
 PDU end
@@ -488,9 +488,9 @@ reported, the open must write a fresh context, and a ``CONN_UPDATE`` of connecti
 within 1,000 cycles and reach the stored context. Once ``fw_header`` is taken again, exactly the
 request of connection 2 must reach fw. ``firmware_refused`` is the same with an immediate Logout
 request of connection 0 after its Text request, while both places of the connection are taken. It
-must be reported as ``RXERR_IMMEDIATE`` and end with commit = 0 within the same bound. In the random
-runs the task model lets pdurx refuse a request only while fw holds ``fw_header``, and otherwise
-discards a request whose place it finds taken, because fw may free the place before the answer.
+must be reported as ``RXERR_IMMEDIATE`` and end with commit = 0 within the same bound. The random
+runs give pdurx no request to refuse. Their task model discards a request whose park place it finds
+taken, because fw may free the place before the answer arrives.
 
 Not built yet
 ^^^^^^^^^^^^^
