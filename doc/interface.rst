@@ -631,8 +631,12 @@ on the request:
      - login slot of the connection
      - login slot from offset 64
 
-Non-immediate requests and commands arrive in CmdSN order per session. Immediate requests and logins
-arrive in the order of their connection's byte stream. The header record is written before the data
+Non-immediate requests and commands arrive in CmdSN order per session. Logins and immediate requests with
+a data segment arrive in the order of their connection's byte stream, and so do the immediate requests
+without a data segment of one connection among themselves. An immediate request without a data segment
+can reach you before or after the requests and commands around it on its connection, because the block
+ends it at once and goes on with the connection while its header waits for room in the exception queue.
+A Task Management request must therefore find the tasks it covers by CmdSN, not by the order of arrival. The header record is written before the data
 placement of the request is reported complete, and it is never read by the block again after the
 exception record has been queued. An unmatched frame (``EXC_UNMATCHED``) has its slot address as
 data address, its full frame length as data length and its first 48 bytes in words 4 to 15.
@@ -874,9 +878,11 @@ Immediate requests bypass the window and are stored as follows:
 * An immediate NOP-Out that answers a NOP-In (ITT 0xffffffff) asks for no answer. It is dropped
   when it finds no spare entry, and its ExpStatSN is still taken.
 
-An immediate request that finds no entry to borrow, or a ping that finds its connection's ping area
-busy, is answered by a Reject with reason 0x06 (too many immediate commands), and its data is
-skipped. The initiator can send it again. No request waits for storage and none is discarded
+An immediate request that finds no entry to borrow, a ping that finds its connection's ping area
+busy, and an immediate request without a data segment while its connection already holds one of the
+same kind that has not yet entered the exception queue (one Task Management request, and one Text or
+Logout request) are answered by a Reject with reason 0x06 (too many immediate commands), and their data
+is skipped. The initiator can send it again. No request waits for storage and none is discarded
 without an answer. An immediate request takes only an entry that no open window slot has set
 aside.
 

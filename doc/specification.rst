@@ -534,7 +534,9 @@ Rules settled from the design review
   ExpStatSN has passed the StatSN of the first one's echo. An immediate request borrows an entry beyond the quota, up to two on each connection for requests of any kind. RFC 7143 (section 4.2.2.1) asks a target to take one immediate
   Task Management request and one other immediate request, and a Task Management request has no data segment,
   so it takes no entry and both lent entries serve requests with data. An immediate request that finds no entry to borrow is answered by
-  a Reject with reason 0x06 and its data is skipped. A NOP-Out that answers a NOP-In borrows nothing and is
+  a Reject with reason 0x06 and its data is skipped. pdurx keeps the header of an immediate request without
+  data in one of two places of its connection (Task Management, and Text or Logout) until fw has room for
+  it, and refuses a request whose place is taken in the same way. A NOP-Out that answers a NOP-In borrows nothing and is
   dropped when no entry is spare, because it asks for no answer. Its ExpStatSN is still taken.
 - **Request storage.** A request that goes to firmware keeps its data and header record in the task buffer of
   its entry, so it never waits for storage and no small pool per connection can run out. A Login Request
