@@ -497,6 +497,11 @@ Registers and power
 Testbench
 ~~~~~~~~~
 
+- Only the unit run ``pdurx/firmware_refused`` refuses an immediate request without data whose place in
+  pdurx is taken. The random pdurx runs avoid the case, and no top-level run produces it.
+- The runs ``multi/event_*`` and ``multi/exception_queue_full_*`` keep one queue unpopped while the other is
+  popped. No run keeps both queues unpopped at once, and ``erl/exception_queue_drop_*`` covers
+  reassignment and reinstatement with the exception queue full only at ERL 2.
 - ``check_pcap.py`` accepts tshark's "Unknown SCSI exchange" message in every top-level run, because tshark
   4.4 skips PDUs that follow a reassembled PDU in the same TCP segment, and accepts "ACKed segment that wasn't
   captured" after a logged impairment. The scoreboard still matches every Data-In to its command.
