@@ -157,11 +157,10 @@ Targets
        fails by at most 44.9 ps on 19,362 endpoints before hold repair, which only the layout does, and the
        unbuffered reset net has -588.6 ps of setup, which buffering in layout must fix. The RTL before that
        gave +32.5 ps in the same target with task's RTL unchanged, so the figure moves by about 150 ps
-       between versions. This version's RTL was run unit by unit only (``make synth UNIT=tcptx`` and
-       ``make synth-units``): tcptx +159.0 ps, pdurx +183.3 ps, task +58.2 ps and pdutx +83.3 ps, and
-       tcprx misses by 30.4 ps on one path from ``time_base`` to the delayed-ACK deadline register of its
-       first decision stage under the 1,024 ps input delay of a unit run, with its port-to-port paths at
-       +11.4 ps. No layout
+       between versions. This version's changed units were run one by one (``make synth UNIT=<unit>``) and
+       meet setup at WC: tcprx +38.1 ps, task +3.8 ps, pdurx +183.4 ps, erl +526.9 ps and dma +194.4 ps.
+       pdutx (+83.3 ps) and tcptx (+159.0 ps) are unchanged since their last unit runs
+       (``make synth-units``). No layout
        has confirmed any of these figures
    * - coverage
      - 90% of the line and branch points of every unit and of the whole RTL, and every cover point hit

@@ -636,9 +636,10 @@ reassembly settings were registered had these paths above +17 ps and failed inst
 Units of this version
 ~~~~~~~~~~~~~~~~~~~~~
 
-The units whose RTL this version changed were run once more, at full size, on a machine that also ran
-simulations. ``make synth-units UNITS="tcprx task pdutx" SYNTH_PARALLEL=1`` and ``make synth-units
-UNITS="pdurx tcptx" SYNTH_PARALLEL=1`` ran on this version's RTL:
+The units whose RTL this version changed were run once more with ``make synth UNIT=<unit> JOBS=2``, at full
+size, on a machine that also ran simulations. task and pdurx ran on this version's RTL. tcprx, erl and dma
+ran before the units were merged, on RTL that is the same as this version's apart from the wrapping of one
+line in erl.
 
 .. list-table::
    :header-rows: 1
@@ -646,55 +647,60 @@ UNITS="pdurx tcptx" SYNTH_PARALLEL=1`` ran on this version's RTL:
    * - Unit
      - Cells
      - Area (um2)
-     - Flops
+     - Flop area (um2)
      - RAM macros
      - Setup WC (ps)
      - Hold BC (ps)
    * - ``tcprx``
-     - 93,406
-     - 18,035
-     - 12,988
+     - 94,695
+     - 18,195
+     - 4,748
      - 44
-     - -30.4 (1 failing)
+     - +38.1
      - -62.8
    * - ``task``
-     - 224,504
-     - 50,007
-     - 33,668
-     - 87
-     - +58.2
+     - 222,901
+     - 52,284
+     - 12,134
+     - 96
+     - +3.8
      - -38.6
-   * - ``pdutx``
-     - 150,485
-     - 25,971
-     - 28,030
-     - 17
-     - +83.3
-     - -38.3
-   * - ``tcptx``
-     - 271,079
-     - 63,337
-     - 46,241
-     - 190
-     - +159.0
-     - -62.8
    * - ``pdurx``
-     - 80,429
-     - 11,609
-     - 13,233
-     - 5
-     - +183.3
+     - 85,040
+     - 14,090
+     - 5,062
+     - 12
+     - +183.4
      - -62.8
+   * - ``erl``
+     - 18,394
+     - 3,071
+     - 1,194
+     - 2
+     - +526.9
+     - -38.3
+   * - ``dma``
+     - 64,616
+     - 14,587
+     - 4,437
+     - 39
+     - +194.4
+     - -61.9
 
-The tcprx miss is one path from the ``time_base`` input to the delayed-ACK deadline register of the first
-decision stage (32 cells), under the 1,024 ps input delay of a unit run. Its paths from port to port meet
-with +11.4 ps (``rx_segment.valid`` to ``tcp_rx.req_index``). task's worst path runs from the window stage's
-mirror index to its reserve start register (46 cells), pdutx's from ``task_tx.req_ready`` to ``fw_sent``,
-tcptx's from ``m_axis_tx_tready`` to ``raw_sent`` (6 cells), and pdurx's from ``conn_cmd.data`` to
-``conn_cmd.ready``. The same tcptx path gave +27.8 ps over 10 cells in ``make synth UNIT=tcptx`` on the
-RTL before its event slots took the library arbiter, which does not touch it, so the figure moves between
-runs. dma and erl were run with ``make synth UNIT=...`` on their final RTL before the merge, beside other
-changes that do not touch them: dma +222.4 ps and erl +659.4 ps, both with no failing endpoint.
+No unit fails setup. The path from ``time_base`` on which the previous version's tcprx missed by 30.4 ps
+is not among this run's worst paths of tcprx. task's worst path runs from ``hdr_req.data`` into the header intake queue (38 cells),
+which this version did not change. The same path gave +58.5 ps in another run of the target on nearly the
+same RTL, so the figure moves between runs. tcprx's worst path runs from ``rx_segment.valid`` to
+``tcp_rx.req_index``, pdurx's from ``conn_cmd.data`` to ``conn_cmd.ready`` (6 cells), erl's ends at
+``sess_cfg.req_index`` (17 cells), and dma's runs from the configuration input to ``req_ready`` (5 cells).
+task's nine new macros hold the firmware request queue, pdurx's seven new ones the parked requests, and
+erl's two the event queue.
+
+pdutx and tcptx are unchanged in this version. Their last runs, ``make synth-units UNITS="tcprx task pdutx"
+SYNTH_PARALLEL=1`` and ``make synth-units UNITS="pdurx tcptx" SYNTH_PARALLEL=1`` on the previous version's
+RTL, gave +83.3 ps for pdutx (150,485 cells, 17 macros), with its worst path from ``task_tx.req_ready`` to
+``fw_sent``, and +159.0 ps for tcptx (271,079 cells, 190 macros), with its worst path from
+``m_axis_tx_tready`` to ``raw_sent`` (6 cells).
 
 Whole design
 ~~~~~~~~~~~~
@@ -797,8 +803,6 @@ counted above.
 Misses
 ------
 
-- tcprx alone fails setup at WC by 30.4 ps on one path from the ``time_base`` input
-  (``make synth-units UNITS="tcprx task pdutx"``), under the 1,024 ps input delay of a unit run.
 - Hold at BC fails on 19,362 endpoints of the whole design by at most 44.9 ps before hold repair, which only
   the layout does.
 - ``tcptx`` failed setup at WC by 298.5 ps (``make synth UNIT=tcptx``) before its stall was registered, on
