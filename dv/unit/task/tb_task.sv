@@ -2281,11 +2281,8 @@ module tb_task;
     replay_expected = 1'b0;
   endtask
 
-  task automatic run_erl2();
-    int unsigned ids[$];
-    int unsigned read_seen;
-    int restarted_read;
-    longint unsigned drop_cycle;
+  // One session at ERL 2 with one R2T of 1 KiB at a time and no immediate data
+  task automatic start_erl2_session(int unsigned quota);
     session_count = 1;
     reset_unit(0);
     params[0].initial_r2t = 1'b1;
@@ -2300,7 +2297,15 @@ module tb_task;
     cfg_store[0].first_burst_len = 1024;
     cfg_store[0].max_burst_len = 1024;
     cfg_store[0].max_outstanding_r2t = 16'd1;
-    set_quota(0, 16, next_cmd_sn[0]);
+    set_quota(0, quota, next_cmd_sn[0]);
+  endtask
+
+  task automatic run_erl2();
+    int unsigned ids[$];
+    int unsigned read_seen;
+    int restarted_read;
+    longint unsigned drop_cycle;
+    start_erl2_session(16);
 
     // Reassignment: READs with their status sent, WRITEs collecting, one with part of its data
     hold_acked = 1'b1;
@@ -2557,21 +2562,7 @@ module tb_task;
     int unsigned late[$];
     int unsigned kept[$];
     longint unsigned start;
-    session_count = 1;
-    reset_unit(0);
-    params[0].initial_r2t = 1'b1;
-    params[0].immediate_data = 1'b0;
-    params[0].first_burst = 1024;
-    params[0].max_burst = 1024;
-    params[0].max_outstanding = 1;
-    cfg_store[0].erl = 2'd2;
-    cfg_store[0].retain_seconds = 16'd1000;
-    cfg_store[0].initial_r2t = 1'b1;
-    cfg_store[0].immediate_data = 1'b0;
-    cfg_store[0].first_burst_len = 1024;
-    cfg_store[0].max_burst_len = 1024;
-    cfg_store[0].max_outstanding_r2t = 16'd1;
-    set_quota(0, 32, next_cmd_sn[0]);
+    start_erl2_session(32);
 
     // Firmware takes two SCSI commands and keeps their completions back
     fw_done_hold = 1'b1;
