@@ -705,9 +705,10 @@ RTL, gave +83.3 ps for pdutx (150,485 cells, 17 macros), with its worst path fro
 Whole design
 ~~~~~~~~~~~~
 
-``make synth JOBS=2`` of the whole design ran on the previous version's RTL, with the clock uncertainty of
-`Constraints`_, on a machine that also ran simulations. Yosys took 4,201 s, and a second run on the same RTL
-gave the same figures. This version's RTL has not been through the whole-design run:
+``make synth JOBS=2`` of the whole design ran on this version's RTL before its last pdurx change (two park
+places a connection and the release of a parked request at once), with the clock uncertainty of
+`Constraints`_, on a machine that also ran simulations. Yosys took 4,915 s. pdurx's last change was run
+only on its own (section `Units of this version`_).
 
 .. list-table::
    :header-rows: 1
@@ -717,11 +718,11 @@ gave the same figures. This version's RTL has not been through the whole-design 
      - RAM macros
      - Setup WC (ps)
      - Hold BC (ps)
-   * - 1,142,939
-     - 263,000
-     - 441
-     - +185.0 (none failing)
-     - -44.9 (19,362 failing)
+   * - 1,157,178
+     - 271,000
+     - 470
+     - +12.0 (none failing)
+     - -41.9 (20,259 failing)
 
 .. list-table::
    :header-rows: 1
@@ -737,73 +738,72 @@ gave the same figures. This version's RTL has not been through the whole-design 
      - 5,115.8
      - 15
    * - dma
-     - 60,525
-     - 13,908.4
-     - 4,149.5
-     - 36
+     - 64,620
+     - 14,594.3
+     - 4,436.7
+     - 39
    * - erl
-     - 18,209
-     - 2,510.7
-     - 1,190.1
-     - 0
+     - 18,199
+     - 3,052.4
+     - 1,194.1
+     - 2
    * - fw
-     - 52,462
-     - 9,090.8
+     - 52,877
+     - 9,078.2
      - 3,331.5
      - 8
    * - pdurx
-     - 79,805
-     - 11,501.4
-     - 4,773.1
-     - 5
+     - 84,026
+     - 13,809.9
+     - 5,161.0
+     - 12
    * - pdutx
-     - 150,508
-     - 25,985.5
-     - 10,216.2
+     - 150,284
+     - 25,959.8
+     - 10,216.9
      - 17
    * - rxparse
-     - 67,467
-     - 26,222.3
+     - 67,605
+     - 26,228.5
      - 3,368.3
      - 37
    * - task
-     - 215,531
-     - 48,235.4
-     - 11,792.3
-     - 79
+     - 222,240
+     - 52,232.2
+     - 12,133.8
+     - 96
    * - tcprx
-     - 94,535
-     - 18,161.1
-     - 4,730.5
+     - 93,978
+     - 18,142.7
+     - 4,748.3
      - 44
    * - tcptx
-     - 271,575
-     - 63,299.7
-     - 16,715.2
+     - 271,619
+     - 63,362.9
+     - 16,854.8
      - 190
    * - timer
-     - 43,730
-     - 8,467.0
+     - 43,723
+     - 8,469.7
      - 2,300.0
      - 10
 
-fw includes its read share module (585 cells). The worst setup endpoints are in task, from a record macro's
-read data to the task mirror flops (+185.0 ps, 41 cells). The worst endpoint of dma has +381.1 ps, of
-rxparse +422.9 ps and of tcptx +433.3 ps, and every other unit is above +500 ps. Setup at BC has +973.6 ps.
-The paths that cross units without a flop, named under `Units as the top`_, meet the clock in this run. The
-reset net is left unbuffered and is not counted. The same target on the RTL of the version before it, whose
-task RTL is the same, gave +32.5 ps at task's window stage (1,129,971 cells), so the worst slack moves by
-about 150 ps between runs of the flow on nearly the same netlist.
+The top level itself holds 153 cells. The worst setup endpoints are in task, from a record macro's read data
+to the task mirror flops (+12.0 ps, 51 cells). The worst endpoint of dma has +301.7 ps and of tcptx +396.2
+ps, and every other unit is above +500 ps. Setup at BC has +924.9 ps. The paths that cross units without a
+flop, named under `Units as the top`_, meet the clock in this run. The previous version's RTL gave +185.0 ps
+on the same task path over 41 cells (1,142,939 cells), and task's record and mirror logic did not change
+between the two, so the slack moves by about 170 ps between runs of the flow on nearly the same logic.
 
-Hold at BC fails on 19,362 endpoints of every unit but erl, by at most 44.9 ps, which is the 40 ps of hold
+Hold at BC fails on 20,259 endpoints of every unit, by at most 41.9 ps, which is the 40 ps of hold
 uncertainty plus a few ps. Synthesis inserts no hold buffers, so these figures are the input of hold repair
-after placement, not a result. The reset net has -588.6 ps of setup at WC before it is buffered and is not
+after placement, not a result. The reset net has -331.8 ps of setup at WC before it is buffered and is not
 counted above.
 
 Misses
 ------
 
-- Hold at BC fails on 19,362 endpoints of the whole design by at most 44.9 ps before hold repair, which only
+- Hold at BC fails on 20,259 endpoints of the whole design by at most 41.9 ps before hold repair, which only
   the layout does.
 - ``tcptx`` failed setup at WC by 298.5 ps (``make synth UNIT=tcptx``) before its stall was registered, on
   the path described under `tcptx context pipeline`_. In the whole design the registered stall meets the
