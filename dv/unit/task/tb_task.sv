@@ -2281,6 +2281,18 @@ module tb_task;
     replay_expected = 1'b0;
   endtask
 
+  // Reassign command of a task from one connection to another
+  function automatic recover_t reassign_request(int unsigned task_index, int unsigned old_conn,
+                                                int unsigned new_conn);
+    recover_t message;
+    message = '0;
+    message.kind = RECOVER_REASSIGN;
+    message.conn = conn_t'(old_conn);
+    message.new_conn = conn_t'(new_conn);
+    message.task_index = task_t'(task_index);
+    return message;
+  endfunction
+
   // One session at ERL 2 with one R2T of 1 KiB at a time and no immediate data
   task automatic start_erl2_session(int unsigned quota);
     session_count = 1;
@@ -2338,11 +2350,7 @@ module tb_task;
       int unsigned id;
       recover_t message;
       id = ids[index];
-      message = '0;
-      message.kind = RECOVER_REASSIGN;
-      message.conn = conn_t'(0);
-      message.new_conn = conn_t'(1);
-      message.task_index = task_t'(commands[id].task_index);
+      message = reassign_request(commands[id].task_index, 0, 1);
       commands[id].conn = 1;
       commands[id].waiting = 1'b0;
       if (commands[id].kind == CMD_READ) begin
@@ -2366,13 +2374,7 @@ module tb_task;
     $display("[%0d] erl2: reassign commands sent", cycle);
     // A reassignment for a task that does not wait changes nothing
     begin
-      recover_t message;
-      message = '0;
-      message.kind = RECOVER_REASSIGN;
-      message.conn = conn_t'(0);
-      message.new_conn = conn_t'(2);
-      message.task_index = task_t'(commands[ids[0]].task_index);
-      send_recover(message);
+      send_recover(reassign_request(commands[ids[0]].task_index, 0, 2));
     end
     wait_finished("reassigned commands");
 
@@ -2665,11 +2667,7 @@ module tb_task;
       int unsigned id;
       recover_t message;
       id = moved[index];
-      message = '0;
-      message.kind = RECOVER_REASSIGN;
-      message.conn = conn_t'(0);
-      message.new_conn = conn_t'(1);
-      message.task_index = task_t'(commands[id].task_index);
+      message = reassign_request(commands[id].task_index, 0, 1);
       commands[id].conn = 1;
       commands[id].waiting = 1'b0;
       if (commands[id].kind == CMD_READ) begin
