@@ -737,9 +737,11 @@ doorbell. Clearing the bit does not stop the completion ring, so commands the ba
 complete as usual.
 
 To quiesce before a reset, set ``RegCtrl`` bit 0 (stop) and wait until ``RegStatus`` bit 1 (idle) is
-1. A reset without that drain is allowed only when the AXI port of the block is reset with it, and
-only when the MAC client ports are reset with the block as well, so a frame cut by the reset is
-discarded on both sides. Either way every connection is forgotten.
+1. From the stop on, no AXI burst starts, and idle rises once the bursts already started have ended. It
+then stays 1 for as long as the stop bit is set, and you can reset the block without its AXI port. A
+reset without that drain is allowed only when the AXI port of the block is reset with it, and only when
+the MAC client ports are reset with the block as well, so a frame cut by the reset is discarded on both
+sides. Either way every connection is forgotten.
 
 Connection handover
 ~~~~~~~~~~~~~~~~~~~

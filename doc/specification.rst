@@ -701,11 +701,13 @@ The block has one clock domain and one reset. While ``rst_n`` is low and during 
 transfer while the logic behind it is in reset. Control state is reset. Context RAM contents are never used
 before the sweep has written them. A reset forgets every connection, and firmware sets the block up again.
 
-Firmware normally quiesces first. The stop bit makes the block refuse new frames and requests, finish every
-accepted AXI burst and wait for every R and B response, and the idle bit reports when this is done. A reset in
-mid-traffic without that drain is supported only when the block's AXI port is reset with it, so both sides
-abandon the outstanding bursts. It is allowed only when the MAC client ports are reset with the block as
-well, so a frame cut by the reset is discarded on both sides.
+Firmware normally quiesces first. The stop bit makes the block refuse new frames and requests and start no
+new AXI burst. Every burst already started on AXI is finished, with all of its W beats sent and its R and B
+responses taken, and the idle bit reports when no AXI transfer is outstanding. Work that the stop holds back
+inside the block does not delay the idle bit, and the reset drops it. A reset in mid-traffic without that
+drain is supported only when the block's AXI port is reset with it, so both sides abandon the outstanding
+bursts. It is allowed only when the MAC client ports are reset with the block as well, so a frame cut by the
+reset is discarded on both sides.
 
 Budgets
 -------

@@ -159,17 +159,28 @@ slot is not reused before then, so a stalled ``error_out`` never stalls R or B a
 Stop, busy and idle
 ^^^^^^^^^^^^^^^^^^^
 
-While ``cfg.stop`` is set, no client request is accepted. Requests already accepted are carried out in
-full, including their retries, their data and their completions.
+While ``cfg.stop`` is set, no client request is accepted and no AR or AW is loaded, so no burst starts on
+AXI. Every burst already loaded is finished: the W beats of its AW are sent and its R beats and B response
+are taken. Bursts that have not reached the AR or AW register wait, among them the later bursts of a request
+cut before the stop and completion-ring retries. If the stop bit is cleared without a reset, they are issued
+as before.
+
+Only task's client loads an AW before all of its beats are held (section Writes). task sends the beats of an
+accepted request from a queue of its own on consecutive cycles, whatever the stop, so every loaded AW gets
+its beats.
 
 ``busy`` is high while any of these holds: a request is queued or being cut, a slot is in use (burst
 outstanding, beats not yet taken by the client or a report not yet taken), a beat is in an output queue or a
 data buffer, a ``done`` is being raised, AR, AW or W holds a valid beat, the W order queue is not empty, an
 error report is offered, or the outstanding count is not zero.
 
-``idle.data`` is ``cfg.stop && !busy``. It is combinational from ``cfg.stop`` and registered state, so it
-is correct while the clock gate is closed. When it is high, no burst is outstanding on AXI and nothing is
-left for any client.
+``idle.data`` is high while ``cfg.stop`` is set and nothing is on AXI: AR, AW and W hold no valid beat, the W
+order queue is empty, and no burst waits for its last R beat or its B response. A count of its own follows
+the bursts on AXI from the load of their AR or AW to that response, retries included. Work held for a client
+does not hold ``idle``, because the stop keeps it from AXI. This covers read beats not yet taken by the
+client, write beats of bursts not yet issued, bursts waiting to issue and error reports not yet taken. Once
+``idle`` is high it stays high until the stop bit is cleared. It is combinational from ``cfg.stop`` and
+registered state, so it is correct while the clock gate is closed.
 
 Reset
 ^^^^^
@@ -194,7 +205,9 @@ Checker
   their request framed once it is accepted and never more of them than the data buffer holds,
 - a doorbell AW of task only while every earlier write of task has its B response, and task's beats of one
   request on consecutive cycles,
-- ``idle`` only with stop set, nothing busy and nothing outstanding, and no unknown control out of reset.
+- ``idle`` only with stop set, no AR, AW or W valid, no burst outstanding and no W beat owed, and once
+  ``idle`` is high, no AR or AW valid and ``idle`` still high for as long as stop stays set,
+- no unknown control out of reset.
 
 Limits
 ^^^^^^

@@ -126,9 +126,15 @@ module cw_dma_checker
   ))
   else $error("cw_dma: error report changed before its transfer");
 
-  // Check idle and busy against the outstanding bursts
-  assert property (@(posedge clk) disable iff (!rst_n) idle |-> stop && !busy)
-  else $error("cw_dma: idle without stop or while busy");
+  // Check idle against the AXI channels
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> stop && !arvalid && !awvalid &&
+      !wvalid)
+  else $error("cw_dma: idle without stop or with an AXI valid");
+
+  // Check that idle holds and nothing starts on AXI while the stop stays set
+  assert property (@(posedge clk) disable iff (!rst_n) idle |=> !stop || (idle && !arvalid &&
+      !awvalid))
+  else $error("cw_dma: AXI burst started or idle fell while stopped");
 
   // Check that no control is unknown out of reset
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -225,6 +231,9 @@ module cw_dma_checker
 
       if (idle && open_total != 0) begin
         $error("cw_dma: idle with %0d bursts outstanding", open_total);
+      end
+      if (idle && w_lengths.size() != 0) begin
+        $error("cw_dma: idle with W beats owed for %0d bursts", w_lengths.size());
       end
     end
   end

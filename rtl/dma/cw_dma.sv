@@ -134,6 +134,7 @@ module cw_dma
   logic                                                            error_valid_q;
 
   logic            [     OutstandingWidth-1:0]                     outstanding_q;
+  logic            [     OutstandingWidth-1:0]                     in_flight_q;
   logic            [       DmaReadClients-1:0]                     read_busy;
   logic            [      DmaWriteClients-1:0]                     write_busy;
 
@@ -333,7 +334,9 @@ module cw_dma
       .grant_valid(ar_grant_valid)
   );
 
-  assign ar_load = ar_grant_valid && (!ar_valid_q || m_axi_arready);
+  // Load no AR while stopped, so idle holds once reached. Retries and later bursts of a split
+  // request wait here too.
+  assign ar_load = ar_grant_valid && !cfg.cfg.stop && (!ar_valid_q || m_axi_arready);
   assign ar_new  = ar_load && !ar_retry[ar_grant_index];
 
   always_ff @(posedge clk) begin
@@ -372,7 +375,8 @@ module cw_dma
       .grant_valid(aw_grant_valid)
   );
 
-  assign aw_load = aw_grant_valid && (!aw_valid_q || m_axi_awready) && order_ready;
+  assign aw_load = aw_grant_valid && !cfg.cfg.stop && (!aw_valid_q || m_axi_awready) &&
+      order_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -458,6 +462,16 @@ module cw_dma
     end
   end
 
+  // Count bursts on AXI, retries included, from their AR or AW to their last R beat or B
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_flight_q <= '0;
+    end else begin
+      in_flight_q <= in_flight_q + OutstandingWidth'(ar_load) + OutstandingWidth'(aw_load) -
+          OutstandingWidth'(m_axi_rvalid && m_axi_rlast) - OutstandingWidth'(m_axi_bvalid);
+    end
+  end
+
   // Error reports to firmware
   cw_arbiter #(
       .Count(ReportSources)
@@ -495,6 +509,10 @@ module cw_dma
   // Busy while anything is queued, held or outstanding
   assign busy = read_busy != '0 || write_busy != '0 || ar_valid_q || aw_valid_q || w_valid_q ||
       order_count != '0 || error_valid_q || outstanding_q != '0;
-  assign idle.data = cfg.cfg.stop && !busy;
+
+  // Idle once stopped with nothing on AXI. Work held for clients, write beats of bursts not yet
+  // issued and queued error reports do not count, because the stop keeps them from AXI.
+  assign idle.data = cfg.cfg.stop && !ar_valid_q && !aw_valid_q && !w_valid_q &&
+      order_count == '0 && in_flight_q == '0;
 
 endmodule
