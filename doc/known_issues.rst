@@ -570,8 +570,8 @@ Testbench
 - In ``erl/quota_exact`` the immediate Text requests borrow an entry only while the second half of the
   sessions logs in (4 of 96 at seed 140). Once every window is open to its quota, the others are refused
   with reason 0x06, which the interface document allows.
-- The test ``erl_reduced`` defines ``CW_SIZE_REDUCED`` in its file list, so ``make test`` builds a
-  second top-level bench for it at either ``SIZE``.
+- The tests ``erl_reduced`` and ``top_reduced`` define ``CW_SIZE_REDUCED`` in their file lists, so
+  ``make test`` builds a top-level bench for each of them at either ``SIZE``.
 - The stop runs take the stop at 64 cycles after the AXI error response or the write of ``RegErlCmd``,
   a bound that the specification does not give. A whole frame that starts later fails the run.
 - The initiator model stamps its current ExpStatSN in every PDU, DataACK SNACKs included, unless a run

@@ -242,6 +242,13 @@ both sides (``+digests``, ``+initial_r2t``, ``+immediate``, ``+fbl``, ``+mbl``, 
        old epoch after the new epoch is set
      - first cycle after reset, stale completions dropped (any PDU for them fails the scoreboard), new login,
        READ and WRITE
+   * - ``quiesce_digest_writeback``
+     - READs and WRITEs at depth 8 with both digests on, four rounds on a new connection each. Each round
+       writes the stop bit once tcptx has held a data digest write-back behind an open transmit ring slot
+       write of the connection for 1 to 9 cycles, then resets the block without the AXI port
+     - ``RegStatus`` idle within 20,000 cycles of the stop with nothing outstanding at the DRAM model, no AR,
+       AW or W valid and idle still set for 2,000 cycles after, at least one stop taken while the write-back
+       waits, then a new login, WRITE and READ
    * - ``cq_reset_first_doorbell``, ``cq_reset_first_doorbell_plain``
      - traffic, then a block and AXI port reset while one READ is at the backend. After the set-up
        (``RegBeCqShift`` 6, a new epoch, drained and enable bits) and before any command, the backend
@@ -267,6 +274,10 @@ both sides (``+digests``, ``+initial_r2t``, ``+immediate``, ``+fbl``, ``+mbl``, 
        share its frame. Every figure is printed before the run fails. With
        ``+probe`` it also prints, per sample, when the command reached each handshake on its way to the
        doorbell
+
+The test ``top_reduced`` (``dv/top/tests/top_reduced``) builds the scenarios of ``top`` with
+``CW_SIZE_REDUCED`` defined in its file list, so its runs see 8 connections, 4 sessions and 32 task entries at
+either ``SIZE``. Its run is ``quiesce_digest_writeback`` with a seed of its own.
 
 In the first cycle after each reset ends, the reset scenario starts a register read and offers a MAC frame. The
 frame's first beat is driven from the clock edge that ends reset, so ``s_axis_rx_tvalid`` is high in the first

@@ -25,6 +25,7 @@ module tb_top;
   `include "top_tcp_limits.svh"
   `include "top_command_pair.svh"
   `include "top_cq_reset.svh"
+  `include "top_quiesce.svh"
 
   // Pick the scenario from the run line
   initial begin : main
@@ -51,6 +52,7 @@ module tb_top;
       "tcp_limits": scenario_tcp_limits();
       "command_pair": scenario_command_pair();
       "cq_reset": scenario_cq_reset();
+      "quiesce": scenario_quiesce();
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase
 
