@@ -637,7 +637,7 @@ Units of this version
 ~~~~~~~~~~~~~~~~~~~~~
 
 The units whose RTL this version changed were run once more with ``make synth UNIT=<unit> JOBS=2``, at full
-size, on a machine that also ran simulations. task and pdurx ran on this version's RTL. tcprx, erl and dma
+size, on a machine that also ran simulations. task, pdurx and dma ran on this version's RTL. tcprx and erl
 ran before the units were merged, on RTL that is the same as this version's apart from the wrapping of one
 line in erl.
 
@@ -680,11 +680,11 @@ line in erl.
      - +526.9
      - -38.3
    * - ``dma``
-     - 64,616
-     - 14,587
-     - 4,437
+     - 65,455
+     - 14,643
+     - 4,439
      - 39
-     - +194.4
+     - +233.3
      - -61.9
 
 No unit fails setup. The path from ``time_base`` on which the previous version's tcprx missed by 30.4 ps
@@ -707,8 +707,8 @@ Whole design
 
 ``make synth JOBS=2`` of the whole design ran on this version's RTL before its last pdurx change (two park
 places a connection and the release of a parked request at once), with the clock uncertainty of
-`Constraints`_, on a machine that also ran simulations. Yosys took 4,915 s. pdurx's last change was run
-only on its own (section `Units of this version`_).
+`Constraints`_, on a machine that also ran simulations. Yosys took 4,915 s. pdurx's last change and
+dma's hold of new bursts while stopped were run only on their own (section `Units of this version`_).
 
 .. list-table::
    :header-rows: 1
