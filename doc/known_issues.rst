@@ -234,10 +234,6 @@ Receive and transmit
 - While the exception queue is full, unmatched frames wait for room for their records. ``RegFwRxTail``
   does not move, and a frame that finds no free slot for 512 cycles is dropped as ``DROP_FW_RING_FULL``, so
   the SYN of a connection that firmware hands over meanwhile is resent on the initiator's timer.
-- task's update stage tests ``current.digest_error`` when it submits a task, not the flag that the same
-  pass may set. An immediate WRITE whose data digest error empties its window in the pass that also
-  submits it would then reach the backend as a normal WRITE. This was found by reading the RTL and has not
-  been probed.
 - Segments and commands use only three of the four places in flight of tcprx, because the last one is
   kept for a drain report. Over 8 connections this costs 0.7 cycles a segment in ``tcprx/rate`` (4.63
   cycles). The interval over several connections grows with the context read latency, which was not

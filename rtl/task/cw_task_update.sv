@@ -841,17 +841,19 @@ module cw_task_update
         end
       end
 
+      // Submit or answer the task. Test the flags as this pass leaves them, because a task
+      // outside the ring is submitted in the same pass as the digest error that ends its data.
       if (do_submit) begin
         write_record = 1'b1;
         next.in_ring = 1'b0;
-        if (current.ending) begin
+        if (next.ending) begin
           do_free = !current.backend_held;
         end else if (current.task_set_full) begin
           next.state  = TASK_SENDING;
           work_push   = 1'b1;
           work.kind   = TXW_STATUS;
           work.status = ScsiTaskSetFull;
-        end else if (current.digest_error) begin
+        end else if (next.digest_error) begin
           // The submission stage writes the sense data and answers like a backend completion
           next.state = TASK_SUBMITTED;
           next.backend_held = 1'b1;
