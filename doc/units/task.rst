@@ -663,7 +663,7 @@ cycles after the drop. Last, three READs of connection 3 wait, ``RECOVER_STATUS_
 the two whose StatSN it passes, and ``RECOVER_TASK_ABORT`` must free the third. Finally an
 immediate NOP-Out ping, sent while the open window holds the whole quota, must be answered.
 
-Four directed runs drive WRITEs on one session and check every R2T, recovery R2T and status that
+Five directed runs drive WRITEs on one session and check every R2T, recovery R2T and status that
 task sends against the expected sequence. The testbench acts as pdurx, so a Data-Out beyond its
 data limit or refused by task is ended without commit and places nothing. It keeps a map of the
 bytes placed, and every WRITE that reaches the backend must have each byte of its transfer placed,
@@ -690,6 +690,12 @@ digest_erl0       ERL 0, MaxBurstLength 1024: a data digest error in burst k (k 
                   of a 16 KiB WRITE. No R2T follows, the status waits for the rest of burst
                   k, and it is CHECK CONDITION with sense length 18 and the sense bytes of
                   ABORTED COMMAND, 0x47/0x05 in the sense area. The WRITE is not submitted
+digest_immediate  ERL 0, MaxBurstLength 1024, MaxOutstandingR2T 1 (runs ``_r2t0``, ``_r2t4``
+                  and ``_last``): an 8 KiB WRITE with the I bit, each R2T answered by one
+                  Data-Out with the F bit, and a data digest error on the Data-Out of R2T 0,
+                  4 or 7. The error empties the window, so the status must follow at once
+                  with the sense data of ``digest_erl0``. No R2T follows, the WRITE is not
+                  submitted, and its borrowed entry must be free again afterwards
 dataout_random1   ERL 1, 60 random WRITEs, three at a time, with keys drawn from the seed
 to 3              (both ordering keys No in runs 1 and 3, both Yes in run 2). The initiator
                   shuffles or interleaves the Data-Out of its sequences as the keys allow,
@@ -732,7 +738,8 @@ Run                            Case
 Not built yet
 ^^^^^^^^^^^^^
 
-* The unit test sends recovery messages only in the runs ``erl2``, ``digest_erl0`` and
-  ``dataout_random*``. The ERL 0 and 1 connection-down sweep is not simulated at unit level.
+* The unit test sends recovery messages only in the runs ``erl2``, ``digest_erl0``,
+  ``digest_immediate_*`` and ``dataout_random*``. The ERL 0 and 1 connection-down sweep is not
+  simulated at unit level.
 * The completion ring head is not reported to firmware.
 

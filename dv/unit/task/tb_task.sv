@@ -3189,6 +3189,77 @@ module tb_task;
     end
   endtask
 
+  // ERL 0: an immediate 8 KiB WRITE whose Data-Out for R2T k fails its data digest. The
+  // Data-Out answers the whole burst, so the window empties in the pass of the error, and the
+  // task, which is not in the ring, must take the sense path in that pass.
+  task automatic run_digest_immediate();
+    int unsigned id;
+    int unsigned failed_burst;
+    int unsigned bursts;
+    int unsigned waited;
+    hdr_rsp_t response;
+    recover_t message;
+    logic [7:0] expected_sense[20];
+    failed_burst = 4;
+    void'($value$plusargs("burst=%d", failed_burst));
+    setup_directed(0, 1'b1, 1'b0, 1024, 1024, 1, 1'b1, 1'b1);
+    expected_sense = '{8'h00, 8'h12, 8'h70, 8'h00, 8'h0B, 8'h00, 8'h00, 8'h00, 8'h00, 8'h0A,
+                       8'h00, 8'h00, 8'h00, 8'h00, 8'h47, 8'h05, 8'h00, 8'h00, 8'h00, 8'h00};
+
+    // Send the WRITE with the I bit, so CmdSN stays at ExpCmdSN
+    id = make_write(16, 0);
+    bursts = commands[id].xfer / 1024;
+    if (failed_burst >= bursts) fail($sformatf("burst %0d is past the last one", failed_burst));
+    commands[id].immediate = 1'b1;
+    commands[id].expect_status = ScsiCheckCondition;
+    send_command(id);
+    data_queue.delete();
+    $display("[%0d] digest_immediate: immediate WRITE of %0d bytes on task %0d, digest error on R2T %0d",
+             cycle, commands[id].xfer, commands[id].task_index, failed_burst);
+
+    // Answer each R2T with one Data-Out carrying the F bit
+    for (int unsigned burst = 0; burst < failed_burst; burst++) begin
+      expect_r2t(id, TXW_R2T, burst, burst * 1024, 1024, "burst before the error");
+      data_out(id, burst * 1024, 1024, 0, 1'b1, 1'b1, 1'b1, response);
+      if (response.verdict != HDR_ACCEPT) fail("solicited Data-Out refused");
+    end
+
+    // Fail the digest of the Data-Out of the whole burst
+    expect_r2t(id, TXW_R2T, failed_burst, failed_burst * 1024, 1024, "burst with the error");
+    data_out(id, failed_burst * 1024, 1024, 0, 1'b1, 1'b1, 1'b0, response);
+    message = '0;
+    message.kind = RECOVER_DIGEST_ERROR;
+    message.conn = '0;
+    message.task_index = task_t'(commands[id].task_index);
+    message.offset = offset_t'(failed_burst * 1024);
+    message.length = offset_t'(1024);
+    send_recover(message);
+
+    // Expect the sense status and no R2T or submission after it
+    expect_status(id, ScsiCheckCondition, 18, "immediate WRITE with a digest error");
+    for (int unsigned index = 0; index < 20; index++) begin
+      logic [7:0] value;
+      value = mem_read(SenseBase + 40'(commands[id].task_index * 64 + index));
+      if (value != expected_sense[index]) begin
+        fail($sformatf("sense byte %0d is %0h, expected %0h", index, value,
+                       expected_sense[index]));
+      end
+    end
+    expect_quiet(300, "after the CHECK CONDITION");
+    if (commands[id].submitted) fail("immediate WRITE with a digest error submitted");
+
+    // Check that the borrowed entry is free again and the window is whole
+    waited = 0;
+    while (live_task.exists(commands[id].task_index)) begin
+      @(posedge clk);
+      if (++waited > 5000) fail("status of the immediate WRITE never acknowledged");
+    end
+    check_windows_full(SessCount'(1));
+    if (dut.u_free.count != TaskCount) fail("entry of the immediate WRITE not freed");
+    $display("[%0d] digest_immediate: digest error on R2T %0d ended with CHECK CONDITION, %0d bytes placed, nothing submitted",
+             cycle, failed_burst, commands[id].sent);
+  endtask
+
   // Random WRITEs at ERL 1 with the ordering keys of the seed: bursts shuffled or interleaved as the
   // keys allow, Data-Out that fails its digest, R2Ts that the initiator loses and asks for again
   typedef struct {
@@ -4653,6 +4724,8 @@ module tb_task;
       run_unsolicited();
     end else if (scenario == "digest_erl0") begin
       run_digest_erl0();
+    end else if (scenario == "digest_immediate") begin
+      run_digest_immediate();
     end else if (scenario == "dataout_random") begin
       run_dataout_random();
     end else if (scenario == "setup") begin
