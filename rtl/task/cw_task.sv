@@ -60,7 +60,6 @@ module cw_task
   logic         [31:0] head_itt;
   logic         [31:0] head_ttt;
   sn_t                 head_exp_stat_sn;
-  hash_set_t           head_hash_set;
   cmd_info_t           head_info;
   task_params_t        head_params;
   sess_cfg_t           head_cfg;
@@ -90,7 +89,6 @@ module cw_task
       .head_itt        (head_itt),
       .head_ttt        (head_ttt),
       .head_exp_stat_sn(head_exp_stat_sn),
-      .head_hash_set   (head_hash_set),
       .head_info       (head_info),
       .head_params     (head_params),
       .head_cfg        (head_cfg),
@@ -341,7 +339,6 @@ module cw_task
       .head_itt        (head_itt),
       .head_ttt        (head_ttt),
       .head_exp_stat_sn(head_exp_stat_sn),
-      .head_hash_set   (head_hash_set),
       .head_info       (head_info),
       .head_params     (head_params),
       .head_cfg        (head_cfg),

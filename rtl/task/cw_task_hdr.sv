@@ -26,7 +26,6 @@ module cw_task_hdr
     output logic         [31:0] head_itt,
     output logic         [31:0] head_ttt,
     output sn_t                 head_exp_stat_sn,
-    output hash_set_t           head_hash_set,
     output cmd_info_t           head_info,
     output task_params_t        head_params,
     output sess_cfg_t           head_cfg,
@@ -39,7 +38,6 @@ module cw_task_hdr
   typedef struct packed {
     hdr_req_t  req;
     cmd_info_t info;
-    hash_set_t hash_set;
     logic      needs_cfg;
   } queued_t;
 
@@ -101,7 +99,6 @@ module cw_task_hdr
 
   assign queue_push.req = in_data;
   assign queue_push.info = info;
-  assign queue_push.hash_set = itt_hash(in_data.session, in_data.itt);
   assign queue_push.needs_cfg = needs_cfg;
 
   cw_fifo #(
@@ -234,7 +231,6 @@ module cw_task_hdr
     entry_q.req.bhs[8*28+:8], entry_q.req.bhs[8*29+:8], entry_q.req.bhs[8*30+:8],
     entry_q.req.bhs[8*31+:8]
   };
-  assign head_hash_set = entry_q.hash_set;
   assign head_info = entry_q.info;
   assign head_params = params_q;
   assign head_cfg = cfg_q;

@@ -3,26 +3,11 @@
 package cw_task_pkg;
   import cw_pkg::*;
 
-  // Reorder ring and ITT hash sizes
+  // Reorder ring size
   localparam int unsigned RingSlots = 64;
   localparam int unsigned SlotWidth = $clog2(RingSlots);
-  // Two ways per task leave room for the sets that fill unevenly
-  localparam int unsigned HashSets = TaskCount / 2;
-  localparam int unsigned HashSetWidth = $clog2(HashSets);
-  localparam int unsigned HashWays = 4;
-  // A task that finds its set full keeps its key in the tag bank of its task index only
-  localparam int unsigned TagBanks = 8;
-  localparam int unsigned TagWords = TaskCount / TagBanks;
 
   typedef logic [SlotWidth-1:0] slot_t;
-  typedef logic [HashSetWidth-1:0] hash_set_t;
-
-  // Where an ITT sits: a way of its set, or outside the ways (overflow) under its set
-  typedef struct packed {
-    logic       overflow;
-    hash_set_t  set;
-    logic [1:0] way;
-  } hash_loc_t;
 
   // Fields decoded from a request header
   typedef struct packed {
@@ -94,7 +79,6 @@ package cw_task_pkg;
     logic [31:0]  itt;
     cmd_info_t    info;
     task_params_t params;
-    hash_loc_t    hash;
     logic         submit;
   } eng_request_t;
 
@@ -168,7 +152,6 @@ package cw_task_pkg;
     logic        immediate;
     logic        retained;
     logic        hashed;
-    hash_loc_t   hash;
     task_t       task_index;
   } sess_event_t;
 
@@ -244,7 +227,6 @@ package cw_task_pkg;
     logic [3:0]   generation;
     cmd_info_t    info;
     task_params_t params;
-    hash_loc_t    hash;
     logic         immediate;
     logic         task_set_full;
     logic         in_ring;
@@ -289,35 +271,6 @@ package cw_task_pkg;
   // Target Transfer Tag layout: task index in the low TaskWidth bits, generation above it
   function automatic logic [31:0] make_ttt(task_t index, logic [3:0] generation);
     return 32'({generation, index});
-  endfunction
-
-  // Feedback taps of a primitive polynomial of each set width, without its top term
-  function automatic logic [7:0] hash_taps(int unsigned width);
-    case (width)
-      3: return 8'b0000_0011;
-      4: return 8'b0000_0011;
-      5: return 8'b0000_0101;
-      6: return 8'b0000_0011;
-      7: return 8'b0000_1001;
-      default: return 8'b0001_1101;
-    endcase
-  endfunction
-
-  localparam hash_set_t HashTaps = hash_set_t'(hash_taps(HashSetWidth));
-
-  // Take the remainder of session and ITT, read as one polynomial, by that polynomial. The low
-  // ITT bits pass unchanged, so consecutive ITTs of a session fill consecutive sets, and every
-  // other bit of the key moves the set.
-  function automatic hash_set_t itt_hash(sess_t session, logic [31:0] itt);
-    logic [SessWidth+31:0] key;
-    hash_set_t remainder;
-    key = {session, itt};
-    remainder = '0;
-    for (int bit_index = SessWidth + 31; bit_index >= 0; bit_index--) begin
-      remainder = {remainder[HashSetWidth-2:0], key[bit_index]} ^
-          (remainder[HashSetWidth-1] ? HashTaps : '0);
-    end
-    return remainder;
   endfunction
 
   // Helpers that read a few fields of a record

@@ -107,7 +107,6 @@ module cw_task_request
         next.params = stage_request_q.params;
         next.r2t_offset = stage_request_q.params.unsol_end;
         next.unsol_left = stage_request_q.params.unsol_end - immediate_end(stage_request_q.info);
-        next.hash = stage_request_q.hash;
         next.immediate = stage_request_q.immediate;
         next.task_set_full = stage_request_q.verdict == HDR_TASK_SET_FULL;
         hdr_rsp_push = 1'b1;

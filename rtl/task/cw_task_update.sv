@@ -372,7 +372,6 @@ module cw_task_update
     session_event.immediate = current.immediate;
     session_event.retained = current.retained;
     session_event.hashed = !current.task_set_full;
-    session_event.hash = current.hash;
     session_event.task_index = stage_task_q;
 
     work = work_default;

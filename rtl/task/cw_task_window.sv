@@ -17,7 +17,6 @@ module cw_task_window
     input  logic         [31:0] head_itt,
     input  logic         [31:0] head_ttt,
     input  sn_t                 head_exp_stat_sn,
-    input  hash_set_t           head_hash_set,
     input  cmd_info_t           head_info,
     input  task_params_t        head_params,
     // Only the session identity fields are needed here
@@ -62,7 +61,7 @@ module cw_task_window
   typedef enum logic [1:0] {
     SOURCE_DIRECT = 2'd0,
     SOURCE_SLOT   = 2'd1,
-    SOURCE_HASH   = 2'd2
+    SOURCE_ITT    = 2'd2
   } source_e;
 
   // Scheduler bits
@@ -164,9 +163,6 @@ module cw_task_window
   sess_start_t                    execute_setup_q;
   logic                           header_in_flight;
   logic                           wait_free_q;
-  logic                           hash_overflowed;
-  logic                           search_busy;
-  logic                           search_ready;
 
   // The header stays at the head until the execute stage accepts it, so it is picked once at a
   // time. A header that found the free list empty waits for an entry instead of spinning.
@@ -189,7 +185,7 @@ module cw_task_window
       .event_valid    (event_valid),
       .event_session  (event_data.session),
       .head_valid     (head_valid),
-      .head_blocked   (header_in_flight || search_busy || (wait_free_q && free_count == '0)),
+      .head_blocked   (header_in_flight || (wait_free_q && free_count == '0)),
       .head_session   (head_session),
       .setup_valid    (setup_valid && !quota_executing),
       .setup_session  (setup_data.session),
@@ -301,7 +297,6 @@ module cw_task_window
   logic header_duplicate;
   logic header_accept_cmd;
   sn_t header_offset;
-  hash_loc_t insert_loc;
 
   assign hs = head_session;
   assign header_slot = head_cmd_sn[SlotWidth-1:0];
@@ -436,10 +431,9 @@ module cw_task_window
   logic               slot_enable;
   logic               slot_write;
   slot_t              slot_index;
-  logic               hash_insert;
-  logic               hash_remove;
-  logic               hash_lookup;
-  logic               hash_search;
+  logic               itt_insert;
+  logic               itt_remove;
+  logic               itt_lookup;
   logic               borrow_take;
   logic               borrow_give;
   logic               wait_free_set;
@@ -487,10 +481,9 @@ module cw_task_window
     slot_enable = 1'b0;
     slot_write = 1'b0;
     slot_index = '0;
-    hash_insert = 1'b0;
-    hash_remove = 1'b0;
-    hash_lookup = 1'b0;
-    hash_search = 1'b0;
+    itt_insert = 1'b0;
+    itt_remove = 1'b0;
+    itt_lookup = 1'b0;
     head_accept = 1'b0;
     free_pop = 1'b0;
     nop_push = 1'b0;
@@ -539,7 +532,7 @@ module cw_task_window
               end else begin
                 unbacked_sub = 7'd1;
               end
-              hash_remove = ev.hashed;
+              itt_remove = ev.hashed;
               set_credit = 1'b1;
               entry_returned = 1'b1;
             end
@@ -558,7 +551,7 @@ module cw_task_window
               if (ev.retained) begin
                 next.retained = current.retained - 9'd1;
               end
-              hash_remove = ev.hashed;
+              itt_remove = ev.hashed;
               set_credit = 1'b1;
               entry_returned = 1'b1;
             end
@@ -730,8 +723,7 @@ module cw_task_window
               free_pop = 1'b1;
               pass_request.kind = ENG_ALLOC;
               pass_request.task_index = free_task;
-              hash_insert = 1'b1;
-              pass_request.hash = insert_loc;
+              itt_insert = 1'b1;
               if (head_kind == HDR_COMMAND && !head_info.fast) begin
                 pass_request.verdict = HDR_TO_FIRMWARE;
               end else begin
@@ -774,17 +766,13 @@ module cw_task_window
             pass_request.generation = head_ttt[TaskWidth+3:TaskWidth];
             pass_request.check_generation = 1'b1;
             pass_request.found = head_ttt[31:TaskWidth+4] == '0;
-          end else if (hash_overflowed && !search_ready) begin
-            // Search the tags outside the ways while the header stays at the head
-            hash_lookup = 1'b1;
-            hash_search = 1'b1;
           end else begin
             head_accept = 1'b1;
             pass_valid = 1'b1;
-            pass_source = SOURCE_HASH;
+            pass_source = SOURCE_ITT;
             pass_request.kind = ENG_LOOKUP;
             pass_request.rdata = head_kind == HDR_RDATA;
-            hash_lookup = 1'b1;
+            itt_lookup = 1'b1;
           end
         end
       endcase
@@ -848,24 +836,17 @@ module cw_task_window
   task_t slot_task;
 
   cw_task_itt u_itt (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .probe_set       (head_hash_set),
-      .probe_session   (hs),
-      .probe_itt       (head_itt),
-      .probe_overflowed(hash_overflowed),
-      .insert_loc      (insert_loc),
-      .insert          (hash_insert),
-      .insert_task     (free_task),
-      .remove          (hash_remove),
-      .remove_loc      (ev.hash),
-      .remove_task     (ev.task_index),
-      .lookup          (hash_lookup),
-      .search          (hash_search),
-      .search_busy     (search_busy),
-      .search_ready    (search_ready),
-      .lookup_found    (lookup_found),
-      .lookup_task     (lookup_task)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .probe_session(hs),
+      .probe_itt    (head_itt),
+      .insert       (itt_insert),
+      .insert_task  (free_task),
+      .remove       (itt_remove),
+      .remove_task  (ev.task_index),
+      .lookup       (itt_lookup),
+      .lookup_found (lookup_found),
+      .lookup_task  (lookup_task)
   );
 
   // Reorder ring slots hold task indices
@@ -1168,7 +1149,7 @@ module cw_task_window
     engine_request = pass_request_q;
     unique case (pass_source_q)
       SOURCE_SLOT: engine_request.task_index = slot_task;
-      SOURCE_HASH: begin
+      SOURCE_ITT: begin
         engine_request.task_index = lookup_task;
         engine_request.found = lookup_found;
       end
@@ -1181,7 +1162,7 @@ module cw_task_window
   assign unused = ^{ev.session, su.session, ping_grant, start_session};
 
   // Keep the clock while a ping waits for its timer
-  assign busy = execute_q || pass_q || search_busy || deliver_pending_q != '0 || submit_pending_q != '0 ||
+  assign busy = execute_q || pass_q || deliver_pending_q != '0 || submit_pending_q != '0 ||
       credit_pending_q != '0 || nop_window_due_q != '0 || ping_valid_q || ping_flight_q ||
       ping_due_q != '0 || ping_wait_q;
 
