@@ -3437,8 +3437,8 @@ module tb_task;
 
   // Eight sessions of quota 64 share 256 entries. Every command the initiator may send by the
   // MaxCmdSN it has seen gets an entry at once, although WRITE data waits for R2Ts. Each
-  // session numbers its ITTs from 0 as initiators do, because 256 live ITTs from one global
-  // sequence can fill a set of the ITT hash; the image checks keyed by ITT skip these commands.
+  // session numbers its ITTs from 0 as initiators do, so the same ITTs are live in several
+  // sessions at once, and the image checks keyed by ITT skip these commands.
   task automatic run_oversubscribed();
     int unsigned total;
     int unsigned queued[SessCount];
@@ -4459,9 +4459,27 @@ module tb_task;
 
   // ---------------------------------------------------------------------------
   // ITT table: all sessions hold the whole table under ITTs numbered alike, or under ITTs that
-  // all hash to one set
+  // all fall in one set of a hashed table
   // ---------------------------------------------------------------------------
   localparam int unsigned TableRounds = 3;
+
+  // Set of a key in a hashed table of TaskCount / 2 sets: the remainder of the key (session above
+  // ITT), read as a polynomial over GF(2), divided by x^7 + x^3 + 1 (x^4 + x + 1 at the reduced
+  // size). The low ITT bits pass unchanged, so an initiator can pick ITTs that meet in one set.
+  localparam int unsigned SetWidth = $clog2(TaskCount / 2);
+
+  function automatic int unsigned hashed_set(int unsigned session, logic [31:0] itt);
+    logic [SessWidth+31:0] key;
+    logic [SetWidth-1:0] taps;
+    logic [SetWidth-1:0] remainder;
+    taps = SetWidth'(SetWidth == 7 ? 8'b0000_1001 : 8'b0000_0011);
+    key = {sess_t'(session), itt};
+    remainder = '0;
+    for (int bit_index = SessWidth + 31; bit_index >= 0; bit_index--) begin
+      remainder = {remainder[SetWidth-2:0], key[bit_index]} ^ (remainder[SetWidth-1] ? taps : '0);
+    end
+    return int'(remainder);
+  endfunction
 
   // ITTs of each session, in the order the session uses them
   logic [31:0] session_itts[SessCount][$];
@@ -4477,7 +4495,7 @@ module tb_task;
     end
   endtask
 
-  // Give every session distinct ITTs that the hash of the unit places in one set
+  // Give every session distinct ITTs that meet in one set
   task automatic number_colliding(int unsigned per_round, int unsigned target);
     for (int unsigned s = 0; s < SessCount; s++) begin
       logic [31:0] candidate;
@@ -4485,22 +4503,21 @@ module tb_task;
       candidate = 32'(s);
       while (session_itts[s].size() < TableRounds * per_round) begin
         candidate = candidate + 32'h9E37_79B1;
-        if (int'(cw_task_pkg::itt_hash(sess_t'(s), candidate)) == target) begin
+        if (hashed_set(s, candidate) == target) begin
           session_itts[s].push_back(candidate);
         end
       end
     end
   endtask
 
-  // Report how the ITTs of a round spread over the sets of the hash
+  // Report how the ITTs of a round spread over the sets
   function automatic void report_spread(int unsigned ids[$], string what);
     int unsigned per_set[int unsigned];
     int unsigned most;
     most = 0;
     foreach (ids[index]) begin
       int unsigned set;
-      set = int'(cw_task_pkg::itt_hash(sess_t'(commands[ids[index]].session),
-                                       commands[ids[index]].itt));
+      set = hashed_set(commands[ids[index]].session, commands[ids[index]].itt);
       per_set[set] = per_set.exists(set) ? per_set[set] + 1 : 1;
       if (per_set[set] > most) most = per_set[set];
     end
@@ -4622,6 +4639,274 @@ module tb_task;
     check_windows_full();
   endtask
 
+  // ---------------------------------------------------------------------------
+  // ITT lookup time: session 0 holds eight WRITEs whose ITTs meet in one set of the hashed table
+  // and eight whose ITTs each have a set of their own. Unsolicited Data-Out and R2T SNACKs for
+  // the first eight must be answered in the time of those for the other eight, alone and among
+  // Data-Out of other connections.
+  // ---------------------------------------------------------------------------
+  localparam int unsigned LookupTasks = 8;
+  localparam int unsigned LookupSessions = 4;
+  localparam int unsigned LookupPdu = 256;
+  localparam int unsigned LookupFirstBurst = 4096;
+
+  int unsigned lookup_data_sn[int unsigned];
+
+  // A WRITE of 8 KiB without immediate data, under the given ITT
+  task automatic start_lookup_write(int unsigned s, int unsigned conn, logic [31:0] itt,
+                                    output int unsigned id);
+    id = new_command(s, CMD_WRITE, next_cmd_sn[s]);
+    next_cmd_sn[s]++;
+    commands[id].conn = conn;
+    commands[id].itt = itt;
+    commands[id].blocks = 16;
+    commands[id].xfer = 16 << BlockShift;
+    commands[id].immediate_len = 0;
+    commands[id].unsol_end = LookupFirstBurst;
+    commands[id].next_r2t = LookupFirstBurst;
+    itt_owner[{32'(s), itt}] = id;
+    lookup_data_sn[id] = 0;
+    send_command(id);
+    data_queue.delete();
+    expect_r2t(id, TXW_R2T, 0, LookupFirstBurst, 512, $sformatf("R2T of command %0d", id));
+  endtask
+
+  // Header of the next unsolicited Data-Out of a command, or of an R2T SNACK for all of its
+  // outstanding R2Ts
+  function automatic hdr_req_t lookup_header(int unsigned id, bit snack);
+    hdr_req_t request;
+    request = '0;
+    request.conn = conn_t'(commands[id].conn);
+    request.session = sess_t'(commands[id].session);
+    request.itt = commands[id].itt;
+    request.ttt = ReservedTag;
+    if (snack) begin
+      request.kind = HDR_SNACK;
+      request.immediate = 1'b1;
+      request.cmd_sn = '0;
+    end else begin
+      request.kind = HDR_DATA_OUT;
+    end
+    return request;
+  endfunction
+
+  // Check the answer to a lookup header: a Data-Out must name its task and the unsolicited part,
+  // and a SNACK is served, which resends the R2T
+  function automatic void check_lookup(int unsigned id, bit snack, hdr_rsp_t response, string what);
+    if (snack ? response.verdict != HDR_DISCARD :
+        response.verdict != HDR_ACCEPT || response.task_index != task_t'(commands[id].task_index) ||
+        int'(response.data_limit) != LookupFirstBurst) begin
+      fail($sformatf("%s for command %0d: verdict %0d task %0d limit %0d", what, id,
+                     response.verdict, response.task_index, response.data_limit));
+    end
+  endfunction
+
+  // Report the end of the next 256-byte unsolicited Data-Out of a command
+  task automatic end_lookup_data_out(int unsigned id, hdr_rsp_t response);
+    int unsigned offset;
+    offset = lookup_data_sn[id] * LookupPdu;
+    // Start a cycle after the last end, because a valid that send_end drops and raises again in
+    // one time step stays low in this simulator
+    @(posedge clk);
+    send_end('{kind: HDR_DATA_OUT, conn: conn_t'(commands[id].conn),
+             task_index: response.task_index, task_valid: 1'b1, commit: 1'b1, final_flag: 1'b0,
+             exp_stat_sn: '0, offset: offset_t'(offset), length: offset_t'(LookupPdu),
+             data_sn: 32'(lookup_data_sn[id]), ping: 1'b0, itt: '0});
+    mark_placed(id, offset, LookupPdu);
+    lookup_data_sn[id]++;
+  endtask
+
+  // Take the resent R2T 0 of each command named, in any order
+  task automatic expect_resends(int unsigned ids[$], string what);
+    int unsigned left[int unsigned];
+    tx_work_t work;
+    int unsigned waited;
+    foreach (ids[index]) left[commands[ids[index]].task_index] = ids[index];
+    waited = 0;
+    while (left.num() != 0) begin
+      if (r2t_log.size() == 0) begin
+        @(posedge clk);
+        if (++waited > 5000) fail($sformatf("%s: %0d R2Ts not resent", what, left.num()));
+      end else begin
+        work = r2t_log.pop_front();
+        if (!left.exists(int'(work.task_index)) || work.sn != 0 ||
+            int'(work.offset) != LookupFirstBurst || work.length != 512) begin
+          fail($sformatf("%s: R2T of task %0d R2TSN %0d offset %0d length %0d", what,
+                         work.task_index, work.sn, work.offset, work.length));
+        end
+        left.delete(int'(work.task_index));
+      end
+    end
+    expect_quiet(100, what);
+  endtask
+
+  // Send one lookup header on a quiet unit and give the cycles from its intake to its answer
+  task automatic timed_lookup(int unsigned id, bit snack, output int unsigned latency);
+    hdr_rsp_t response;
+    longint unsigned taken;
+    repeat (100) @(posedge clk);
+    push_hdr(lookup_header(id, snack));
+    taken = cycle;
+    take_rsp(response);
+    latency = int'(cycle - taken);
+    check_lookup(id, snack, response, snack ? "SNACK" : "Data-Out");
+    if (!snack) end_lookup_data_out(id, response);
+  endtask
+
+  // Send an R2T SNACK for each named command, every one followed by an unsolicited Data-Out of
+  // another session, back to back with every answer taken at once. Give the cycles from the
+  // first intake to the last answer and the longest wait of a Data-Out for its answer.
+  task automatic lookup_burst(int unsigned ids[$], int unsigned others[$], string what,
+                              output int unsigned span, output int unsigned data_out_wait);
+    hdr_req_t requests[$];
+    int unsigned named[$];
+    longint unsigned taken[$];
+    hdr_rsp_t responses[$];
+    longint unsigned answered[$];
+    foreach (ids[index]) begin
+      requests.push_back(lookup_header(ids[index], 1'b1));
+      named.push_back(ids[index]);
+      requests.push_back(lookup_header(others[index % others.size()], 1'b0));
+      named.push_back(others[index % others.size()]);
+    end
+    // Drive the headers and take the answers in one loop, a cycle at a time
+    hdr_req.valid <= 1'b1;
+    hdr_req.data  <= requests[0];
+    hdr_rsp.ready <= 1'b1;
+    while (responses.size() != requests.size()) begin
+      @(posedge clk);
+      if (hdr_req.valid && hdr_req.ready) begin
+        taken.push_back(cycle);
+        if (taken.size() == requests.size()) hdr_req.valid <= 1'b0;
+        else hdr_req.data <= requests[taken.size()];
+      end
+      if (hdr_rsp.valid && hdr_rsp.ready) begin
+        responses.push_back(hdr_rsp.data);
+        answered.push_back(cycle);
+      end
+      if (taken.size() != 0 && cycle - taken[0] > 5000) fail($sformatf("%s: headers not answered", what));
+    end
+    hdr_rsp.ready <= 1'b0;
+    span = int'(answered[answered.size()-1] - taken[0]);
+    data_out_wait = 0;
+    foreach (responses[index]) begin
+      bit snack;
+      snack = index % 2 == 0;
+      if (responses[index].conn != requests[index].conn) fail($sformatf("%s: answers out of order", what));
+      check_lookup(named[index], snack, responses[index], $sformatf("%s, header %0d", what, index));
+      if (!snack) begin
+        if (int'(answered[index] - taken[index]) > data_out_wait) begin
+          data_out_wait = int'(answered[index] - taken[index]);
+        end
+        end_lookup_data_out(named[index], responses[index]);
+      end
+    end
+    expect_resends(ids, what);
+    $display("[%0d] %s: %0d headers in %0d cycles, Data-Out answered within %0d cycles", cycle,
+             what, requests.size(), span, data_out_wait);
+  endtask
+
+  task automatic run_itt_lookup();
+    int unsigned target;
+    int unsigned used_sets[int unsigned];
+    int unsigned meeting[$];
+    int unsigned apart[$];
+    int unsigned others[$];
+    int unsigned reference[2];
+    int unsigned latency;
+    int unsigned snacked[$];
+    int unsigned span[2];
+    int unsigned data_out_wait[2];
+    logic [31:0] candidate;
+
+    // Four sessions at ERL 1 with InitialR2T=No, FirstBurstLength 4096 and one R2T of 512 bytes
+    // at a time, session 0 on connection 0 and the others on their own connections
+    directed = 1'b1;
+    session_count = LookupSessions;
+    setup_unsolicited = 1'b1;
+    setup_quota = 3 * LookupTasks;
+    reset_unit(0);
+    for (int unsigned s = 0; s < LookupSessions; s++) begin
+      params[s].immediate_data = 1'b0;
+      params[s].first_burst = LookupFirstBurst;
+      params[s].max_burst = 512;
+      params[s].max_outstanding = 1;
+      cfg_store[s].erl = 2'd1;
+      cfg_store[s].retain_seconds = 16'd1000;
+      cfg_store[s].immediate_data = 1'b0;
+      cfg_store[s].first_burst_len = pdu_len_t'(LookupFirstBurst);
+      cfg_store[s].max_burst_len = pdu_len_t'(512);
+      cfg_store[s].max_outstanding_r2t = 16'd1;
+      set_quota(s, 3 * LookupTasks, $urandom);
+    end
+
+    // Pick the ITTs: eight of session 0 in the target set, eight in sets of their own
+    target = $urandom % (TaskCount / 2);
+    used_sets[target] = 1;
+    candidate = $urandom;
+    while (meeting.size() < LookupTasks || apart.size() < LookupTasks) begin
+      int unsigned set;
+      int unsigned id;
+      candidate = candidate + 32'h9E37_79B1;
+      set = hashed_set(0, candidate);
+      if (set == target && meeting.size() < LookupTasks) begin
+        start_lookup_write(0, 0, candidate, id);
+        meeting.push_back(id);
+      end else if (!used_sets.exists(set) && apart.size() < LookupTasks) begin
+        used_sets[set] = 1;
+        start_lookup_write(0, 0, candidate, id);
+        apart.push_back(id);
+      end
+    end
+    for (int unsigned s = 1; s < LookupSessions; s++) begin
+      int unsigned id;
+      do candidate = $urandom; while (used_sets.exists(hashed_set(s, candidate)));
+      used_sets[hashed_set(s, candidate)] = 1;
+      start_lookup_write(s, 4 * s, candidate, id);
+      others.push_back(id);
+    end
+    $display("[%0d] itt_lookup: %0d WRITEs of session 0 in set %0d, %0d in sets of their own",
+             cycle, meeting.size(), target, apart.size());
+
+    // Time each lookup alone against the first one in a set of its own
+    for (int unsigned kind = 0; kind < 2; kind++) begin
+      string what;
+      what = kind == 1 ? "SNACK" : "Data-Out";
+      timed_lookup(apart[0], 1'(kind), reference[kind]);
+      for (int unsigned index = 1; index < LookupTasks; index++) begin
+        timed_lookup(apart[index], 1'(kind), latency);
+        if (latency != reference[kind]) begin
+          fail($sformatf("%s for command %0d, alone in its set: answered after %0d cycles, not %0d",
+                         what, apart[index], latency, reference[kind]));
+        end
+      end
+      foreach (meeting[index]) begin
+        timed_lookup(meeting[index], 1'(kind), latency);
+        if (latency != reference[kind]) begin
+          fail($sformatf("%s for command %0d, one of %0d in set %0d: answered after %0d cycles, not %0d",
+                         what, meeting[index], LookupTasks, target, latency, reference[kind]));
+        end
+      end
+      if (kind == 1) begin
+        snacked = apart;
+        foreach (meeting[index]) snacked.push_back(meeting[index]);
+        expect_resends(snacked, what);
+      end
+      $display("[%0d] itt_lookup: every %s answered %0d cycles after its intake", cycle, what,
+               reference[kind]);
+    end
+
+    // Mix the SNACKs with Data-Out of the other connections: the SNACKs for the tasks that meet
+    // in one set must not hold those back
+    lookup_burst(apart, others, "SNACKs in sets of their own", span[0], data_out_wait[0]);
+    lookup_burst(meeting, others, "SNACKs in one set", span[1], data_out_wait[1]);
+    if (span[1] > span[0] || data_out_wait[1] > data_out_wait[0]) begin
+      fail($sformatf("SNACKs in one set took %0d cycles and held Data-Out up to %0d cycles, against %0d and %0d",
+                     span[1], data_out_wait[1], span[0], data_out_wait[0]));
+    end
+    if (status_log.size() != 0) fail("a status left for a WRITE still collecting");
+  endtask
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("commands=%d", commands_per_phase));
@@ -4691,6 +4976,8 @@ module tb_task;
       run_itt_table(1'b0);
     end else if (scenario == "itt_collide") begin
       run_itt_table(1'b1);
+    end else if (scenario == "itt_lookup") begin
+      run_itt_lookup();
     end else begin
       for (int unsigned phase = 0; phase <= reset_phases; phase++) begin
         reset_unit(phase);
