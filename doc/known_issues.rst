@@ -437,7 +437,7 @@ Error recovery
   that the gap check finds is asked for only from the start of the R2T range of the PDU that revealed it,
   so a gap that also covers the end of the previous range leaves that range waiting. No run reaches
   either case.
-- The R2T slots add 937 bits to the task record (1,707 bits a task in its 256-word RAM and in the
+- The R2T slots add 937 bits to the task record (1,713 bits a task in its 256-word RAM and in the
   engine's forwarding register). The update cycle matches a Data-Out against the 16 slot ranges and
   counts and retires in the same cycle. Mapped alone to generic two-input gates by Yosys and ABC,
   ``cw_task_update`` takes about 31,700 cells against 13,100 before the slots, with a longest path of
@@ -452,9 +452,6 @@ Error recovery
   stay idle, so its commands go one at a time.
 - An immediate request with data, a NOP-Out answer and a ping with more than 16 KiB of data take only spare
   entries, so with every free entry set aside for open windows they are refused (reason 0x06) or dropped.
-- A lookup by ITT in a set with tasks outside its four ways holds the header intake of every connection for
-  3 to 36 cycles while the tag banks are searched (chapter Task unit, section ITT table). An initiator that
-  picks ITTs to meet in one set makes most lookups of its unsolicited Data-Out and SNACKs take that time.
 - The engine keeps the TASK SET FULL status of a request whose ITT was not taken (``task_set_full``), which
   no request reaches, because every admitted request's ITT is taken.
 - While a window is closed at ERL 1 or 2 and a connection's retained entries wait for its ExpStatSN, task

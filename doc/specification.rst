@@ -63,7 +63,7 @@ Units
    * - ``cw_task``
      - CmdSN window and ordering, task table, ITT lookup, READ and WRITE fast path, R2T decisions, backend
        submission and completion, credits.
-     - session sequence state, task table, ITT hash, reorder rings
+     - session sequence state, task table, ITT table, reorder rings
    * - ``cw_pdutx``
      - Data-In, R2T, SCSI Response, NOP-In, Reject and firmware PDUs, StatSN, transmit ring and status ring.
      - PDU transmit context, task transmit entries

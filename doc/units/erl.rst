@@ -180,7 +180,7 @@ A Data/R2T SNACK (type 0) names its task by ITT, so it is answered by task, whic
 table and the task entry. pdurx sends it to task like a Data-Out header, as an immediate request
 with BegRun in bits 31:16 and RunLength in bits 15:0 of the CmdSN field. A SNACK whose BegRun or
 RunLength does not fit 16 bits goes to erl instead and is rejected, because task numbers no more
-R2Ts or Data-In PDUs than that. task looks the ITT up in the session's hash table and decides:
+R2Ts or Data-In PDUs than that. task looks the ITT up in its ITT table and decides:
 
 .. list-table::
    :header-rows: 1

@@ -18,7 +18,7 @@ cw_task_hdr        header intake, CDB decode, session configuration read
 cw_task_decode     opcode, LUN, LBA, length and fast-path decision from the BHS
 cw_task_window     session starts, window, reorder ring, credits, NOP-Ins and pings, ITT insert
 cw_task_pick       round-robin choice of the window step and its session
-cw_task_itt        ITT table: 4-way hash (128 sets) and the tags of tasks outside the ways
+cw_task_itt        ITT table: the key of every task, compared in parallel
 cw_task_free_list  free list of entry indices, loaded after reset
 cw_task_engine     event arbiter, task records and their forwarding, pending R2Ts
 cw_task_update     update of a record by its event, R2T decisions, task end
@@ -201,43 +201,33 @@ ITT table
 ^^^^^^^^^
 
 Unsolicited Data-Out and SNACKs name their task by ITT, and ``cw_task_itt`` finds it from the
-session and the ITT. Every admitted request enters its key under the entry it takes, so the insert
-never fails and every ITT that is unique within its session is found, whatever values the sessions
-use. The table has 128 sets of four ways. The set is the remainder of the 37-bit key (session
-above ITT), read as a polynomial over GF(2), divided by x^7 + x^3 + 1 (x^4 + x + 1 at the reduced
-size). The low seven ITT bits enter the set unchanged, so consecutive ITTs of a session fill
-consecutive sets, and every other bit of the key moves the set. ``cw_task_hdr`` forms the set before
-its queue.
+session and the ITT. The table has one entry for each task index, with the 37-bit key (session
+above ITT) and a valid bit. Every admitted request writes its key into the entry of the task index
+it takes, so the insert never fails and every ITT that is unique within its session is found,
+whatever values the sessions use. The engine event that frees the task (``SESS_RELEASE`` or
+``SESS_FREE``) carries its index and clears the valid bit.
 
-An insert takes the first free way of the set. When the four ways are in use, the key is written
-to the tag bank of the task's own index instead (bank = index bits 2:0, word = index bits 7:3), the
-task's outside bit is set and the set's outside count goes up by one. The engine event that frees
-the task (``SESS_RELEASE`` or ``SESS_FREE``) carries the task's location and index, which clear the
-way, or the outside bit and the count.
+A lookup compares the header's key with every valid entry in the header's execute cycle. The
+entries are compared in 32 groups of eight, and each group registers whether it matched and its
+lowest matching entry. In the next cycle the lowest group that matched gives the task index, which
+goes to the engine with the request. Every lookup is therefore answered in the same time as any
+other header, and the header stage never waits for the table. When two live tasks of a session hold
+the same ITT, which only an initiator that reuses a live ITT can cause, the lookup names the one
+with the lower task index.
 
-A lookup reads the four ways in the header's execute cycle and hands the match to the engine in the
-next. When the set's outside count is not zero, the header stays at the head for a search instead.
-The search checks the ways in the cycle after their read, and on a miss reads the tag banks one
-word a cycle, eight tags a word, visiting only words that hold a task outside the ways, and stops
-at the first match. The header is then picked again and takes the way match or the search result.
-Only headers add tasks outside the ways, and none is picked during a search, so only a removal can
-change the table meanwhile. A removal clears a result that names its task. The count is read
-through a register that samples the set of the header at the head, which only ever reports a set
-with nothing outside as overflowed, and then the search merely finds nothing.
+The session and connection state of the unit is kept in RAM, but this table is in flops, because
+every lookup compares all 256 keys at once. It is never read by address. At the reduced size it
+has 32 entries of 34 bits in four groups.
 
 ========================================== ===================================================
 Item                                       Cost
 ========================================== ===================================================
-lookup in a set with nothing outside       none, answered as before
-lookup that hits a way of an overflowed    3 cycles more
-set
-lookup of a key outside the ways, or of    4 cycles more plus one per tag word read, at most
-a missing key, in an overflowed set        36 cycles more. Headers of every connection wait
-                                           behind it
-flops                                      512 way valid bits, 1,024 outside count bits (8 per
-                                           set), 256 outside bits, 59 search bits
-RAM                                        four 128-word ways of 45 bits, eight 32-word tag
-                                           banks of 37 bits (one 32x46 macro each)
+lookup                                     none, answered in the cycle after the header's
+                                           execute cycle like any other header
+flops                                      9,472 key bits, 256 valid bits, 32 group match
+                                           bits and 96 entry bits
+compare                                    256 compares of 37 bits
+RAM                                        none
 ========================================== ===================================================
 
 R2T window
@@ -623,9 +613,22 @@ Run         Case
 =========== =====================================================================
 itt_alike   every session numbers its ITTs alike, from 0x00010000 up in the first
             and last round and by steps of 0x00010000 in the second
-itt_collide every session uses ITTs that the unit's hash places in one set, so all
-            256 live tasks meet there
+itt_collide every session uses ITTs whose keys (session above ITT) leave one
+            remainder modulo x^7 + x^3 + 1, so all 256 live tasks would meet in
+            one set of a hashed table of 128 sets
 =========== =====================================================================
+
+The run ``itt_lookup`` times the ITT lookup. Four sessions run at ERL 1 with InitialR2T = No,
+FirstBurstLength 4096 and one outstanding R2T of 512 bytes. Session 0 holds sixteen WRITEs of
+8 KiB on connection 0, eight under ITTs that meet in one set of that hashed table and eight under
+ITTs that each have a set of their own, and the other sessions hold one WRITE each on their own
+connections. With the unit otherwise quiet, an unsolicited Data-Out and an R2T SNACK for each
+WRITE of session 0 must be answered in the same number of cycles, counted from the cycle the
+header is taken, as those for the first WRITE in a set of its own. A Data-Out must name its task
+and the unsolicited limit, and a SNACK must be served with the R2T resent. Then two bursts of 16
+headers go in back to back, each an R2T SNACK for every WRITE of one group alternating with an
+unsolicited Data-Out of another connection. The burst for the WRITEs in one set must take no more
+cycles, and keep no Data-Out waiting longer for its answer, than the burst for the others.
 
 The run ``backend_pause`` is the random traffic of ``seed1`` with ``cfg.backend_enable``
 cleared for spans of up to 2,000 cycles (``+backend_pause=`` gives the chance per thousand
