@@ -49,6 +49,13 @@ class cw_top_place_check extends cw_tb_dram_observer;
     return 1;
   endfunction
 
+  // Any byte of a range placed
+  function bit placed_any(int unsigned task_index, int unsigned offset, int unsigned length);
+    for (int unsigned i = offset; i < offset + length; i++)
+    if (counts[task_index].exists(i)) return 1;
+    return 0;
+  endfunction
+
   // At submission a WRITE has each byte once and nothing past its end; a READ has none
   function void submitted(cw_top_backend_command command);
     int unsigned task_index = command.entry.tag.task_index;

@@ -65,6 +65,9 @@ class cw_top_ref_task;
   bit forbidden;
   int unsigned forbidden_rejects;
 
+  // A Data-Out of the task was rejected for its data digest, so at ERL 0 no R2T may follow
+  bit digest_rejected;
+
   // moved to another connection by TASK REASSIGN
   int unsigned reassignments;
   int unsigned reassigned_r2ts;
@@ -660,6 +663,9 @@ class cw_top_scoreboard extends cw_tb_iscsi_observer;
     int unsigned length = entry.length - entry.next_r2t_offset;
     int unsigned r2t_sn = entry.r2t_offsets.size();
     if (!entry.is_write) fail({"R2T for a READ: ", pdu.summary()});
+    if (entry.digest_rejected && entry.params.error_recovery_level == 0)
+      fail($sformatf("R2TSN %0d for WRITE ITT 0x%08x after the Reject of its Data-Out digest error at ERL 0: %s",
+                     pdu.data_sn(), entry.itt, pdu.summary()));
 
     // An R2T sent again after an R2T SNACK asks for what it asked for the first time
     if (entry.reassignments == 0 && pdu.data_sn() < r2t_sn) begin
@@ -837,12 +843,14 @@ class cw_top_scoreboard extends cw_tb_iscsi_observer;
       fail($sformatf("%s: SCSI Response with response 0x%02x status 0x%02x for READ CmdSN %0d: %s",
                      conn.name, pdu.bhs[2], pdu.bhs[3], entry.cmd_sn, pdu.summary()));
     if (poisoned(entry) && entry.params.error_recovery_level == 0) begin
-      if (pdu.bhs[3] != ScsiCheckCondition)
+      if (pdu.bhs[2] != 0 || pdu.bhs[3] != ScsiCheckCondition)
         fail($sformatf(
-             "WRITE ITT 0x%08x with a digest error at ERL 0 ended with status 0x%02x",
+             "WRITE ITT 0x%08x with a digest error at ERL 0 ended with response %0d status 0x%02x",
              entry.itt,
+             pdu.bhs[2],
              pdu.bhs[3]
              ));
+      check_crc_sense(entry, pdu);
       if (entry.submitted)
         fail($sformatf("WRITE ITT 0x%08x reached the backend past a digest error", entry.itt));
       check_numbers(conn, pdu, 1);
@@ -870,6 +878,18 @@ class cw_top_scoreboard extends cw_tb_iscsi_observer;
     check_numbers(conn, pdu, 1);
     entry.status_seen = 1;
     close_task(entry);
+  endfunction
+
+  // Fixed-format sense data of the iSCSI protocol service CRC error: ABORTED COMMAND, ASC 0x47,
+  // ASCQ 0x05 (RFC 7143, section 11.4.7.2), after a two-byte SenseLength
+  local function void check_crc_sense(cw_top_ref_task entry, cw_tb_iscsi_pdu pdu);
+    int unsigned length = pdu.data.size() >= 2 ? cw_tb_util::get16(pdu.data, 0) : 0;
+    if (length < 14 || pdu.data.size() < 2 + length || !(pdu.data[2][6:0] inside {7'h70, 7'h71}))
+      fail($sformatf("WRITE ITT 0x%08x with a digest error at ERL 0: sense data of %0d bytes is not fixed format: %s",
+                     entry.itt, length, pdu.summary()));
+    else if (pdu.data[4][3:0] != 4'hb || pdu.data[14] != 8'h47 || pdu.data[15] != 8'h05)
+      fail($sformatf("WRITE ITT 0x%08x with a digest error at ERL 0: sense key 0x%0x ASC/ASCQ 0x%02x/0x%02x, model expects 0xb 0x47/0x05",
+                     entry.itt, pdu.data[4][3:0], pdu.data[14], pdu.data[15]));
   endfunction
 
   virtual function void received(string connection, cw_tb_iscsi_pdu pdu);
@@ -938,6 +958,10 @@ class cw_top_scoreboard extends cw_tb_iscsi_observer;
                    pdu.data, 0, 48
                )
                ));
+        if (pdu.bhs[2] == REJECT_DATA_DIGEST && pdu.data.size() >= 48 &&
+            pdu.data[0][5:0] == ISCSI_DATA_OUT &&
+            tasks.exists(task_key(conn.params.session, rejected_itt)))
+          tasks[task_key(conn.params.session, rejected_itt)].digest_rejected = 1;
         check_numbers(conn, pdu, 1);
       end
       default: fail({"PDU the model does not predict: ", pdu.summary()});
