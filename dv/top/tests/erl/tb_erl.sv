@@ -30,6 +30,7 @@ module tb_erl;
   `include "multi_login_queue.svh"
   `include "multi_exception_queue.svh"
   `include "erl_exception_queue.svh"
+  `include "erl_immediate_digest.svh"
 
   // Pick the scenario from the run line
   initial begin : main
@@ -97,6 +98,7 @@ module tb_erl;
       "fw_read_error": scenario_fw_read_error();
       "itt_share": scenario_itt_share();
       "exception_queue_drop": scenario_exception_queue_drop();
+      "immediate_digest": scenario_immediate_digest();
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase
 
