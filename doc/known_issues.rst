@@ -526,9 +526,6 @@ Testbench
   again after a SNACK carries the StatSN of its first transmission, and the model accepts that value or the
   current one, because RFC 7143 leaves the field of a Data-In without status reserved. The initiator model
   still learns a lost status only from the next status-bearing PDU, R2T or NOP-In, not from a Data-In.
-- The reference model does not check the sense data of the CHECK CONDITION that ends a WRITE after a
-  Data-Out digest error at ERL 0, nor that no R2T follows the error. Only the ``erl/dataout_digest_burst``
-  runs check both, so ``top/dataout_digest_erl0`` and the ERL 0 random runs do not.
 - The reference model sees a Data-In only after the initiator's recovery, so the first transmission of a
   Data-In that the initiator lost or discarded is checked for its StatSN alone, and its resend is checked
   against the model's own mapping. An R2T sent again after an R2T SNACK is checked for its offset and

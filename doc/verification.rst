@@ -190,7 +190,9 @@ Invariant checkers
    * - No data past a digest error is delivered
      - ``cw_top_digest_check`` flips the data digest of chosen solicited Data-Out PDUs on the initiator's send
        buffer. The scoreboard then fails on a submission of that WRITE at ERL 0 and on one without a recovery
-       R2T at ERL 1 and 2, and expects CHECK CONDITION at ERL 0.
+       R2T at ERL 1 and 2. At ERL 0 it expects CHECK CONDITION with fixed-format sense data, sense key
+       ABORTED COMMAND and ASC/ASCQ 0x47/0x05, and fails on an R2T of the task that follows the Reject of
+       its Data-Out.
 
 The backend model also checks that every line of a submission entry had its B response before the doorbell
 AW was issued.
@@ -696,7 +698,8 @@ Error recovery runs
 The test ``erl_reduced`` (``dv/top/tests/erl_reduced``) builds the same scenarios with ``CW_SIZE_REDUCED``
 defined in its file list, so its runs see 32 task entries and 4 sessions at either ``SIZE``. Its runs are
 ``quota_overbook``, ``quota_overbook_seed2``, ``quota_exact``, ``idle_sessions``, the four ``share_``
-scenarios, ``small_records``, ``small_digest0_mor2`` and ``small_residual_cdb6``, with the reduced sizes
+scenarios, ``small_records``, ``small_digest0_mor2``, ``small_residual_cdb6`` and the ten
+``immediate_digest`` runs, with the reduced sizes
 the table below gives.
 
 The test ``erl`` (``dv/top/tests/erl``) reuses the environment and attaches recovery to each initiator
@@ -1000,8 +1003,8 @@ named otherwise.
      - level 0, InitialR2T Yes, MaxBurstLength 1024, MaxOutstandingR2T 1, a 16 KiB WRITE whose Data-Out of
        burst k (0 to 4) has a bad data digest
      - one Reject with reason 0x02, no R2T after R2T k (rule 7 of the models' decisions), CHECK CONDITION
-       with sense key ABORTED COMMAND and ASC/ASCQ 0x47/0x05 in fixed or descriptor format (RFC 7143,
-       sections 7.8 and 11.4.7.2), no submission, and a READ afterwards
+       with sense key ABORTED COMMAND and ASC/ASCQ 0x47/0x05 in fixed format (RFC 7143, sections 7.8 and
+       11.4.7.2), no submission, and a READ afterwards
    * - ``reassign_long_segment``, ``reassign_odd_segment``
      - level 2, MaxBurstLength 4096. A READ on a connection with Data-In segments of 65536 bytes (32 KiB
        READ) or 1000 bytes (8 KiB READ), whose initiator stops reading after DataSN 1 or 8. Firmware drops
@@ -1058,6 +1061,32 @@ named otherwise.
      - as ``small_digest0_mor1`` with errors at 4096 and 6144 (one burst), or at MaxOutstandingR2T 2
        with errors at 1024 and 5120 (two bursts)
      - two Rejects and otherwise as ``small_digest0_mor1``
+   * - ``immediate_digest_r2t4``, ``immediate_digest_r2t0``, ``immediate_digest_last`` (also at reduced
+       size)
+     - level 0, InitialR2T Yes, ImmediateData No, FirstBurstLength and MaxBurstLength 1024,
+       MaxOutstandingR2T 1, segments of 1024 bytes. An 8 KiB WRITE with the I bit and CmdSN equal to
+       ExpCmdSN, whose Data-Out for R2T 4, R2T 0 or the last R2T (7) has a bad data digest. Afterwards a
+       READ of its range, two immediate 8 KiB WRITEs at once and one in the window
+     - one Reject of reason 0x02 carrying the spoiled Data-Out, no R2T after it and none past R2T k,
+       CHECK CONDITION with fixed-format sense data, ABORTED COMMAND and 0x47/0x05 (specification,
+       section Errors), no backend entry for the WRITE, no byte placed past the ranges its R2Ts asked
+       for, the flash unchanged, and the three later WRITEs GOOD with their data
+   * - ``immediate_digest_mor2``, ``immediate_digest_mor2_last``, ``immediate_digest_mor4`` (also at
+       reduced size)
+     - as ``immediate_digest_r2t4`` at MaxOutstandingR2T 2 with the error on R2T 4 or 7, or at
+       MaxOutstandingR2T 4 with the error on R2T 4
+     - as ``immediate_digest_r2t4``, with at most k + MaxOutstandingR2T R2Ts for an error on R2T k
+   * - ``immediate_digest_data`` (also at reduced size)
+     - as ``immediate_digest_r2t4`` with ImmediateData Yes and 1024 bytes of immediate data, the error
+       on R2T 4 at offset 5120
+     - as ``immediate_digest_r2t4``
+   * - ``immediate_digest_plain`` (also at reduced size)
+     - as ``immediate_digest_r2t4`` without the I bit
+     - as ``immediate_digest_r2t4``
+   * - ``immediate_digest_erl1``, ``immediate_digest_erl1_plain`` (also at reduced size)
+     - as ``immediate_digest_r2t4`` and ``immediate_digest_plain`` at level 1
+     - one Reject of reason 0x02, a recovery R2T for exactly the 1024 bytes at offset 4096, GOOD status,
+       one backend entry and the data in flash, and the later WRITEs as above
    * - ``small_residual_cdb6``, ``small_residual_cdb10``, ``small_residual_cdb12``,
        ``small_residual_cdb16`` (``cdb6`` also at reduced size)
      - level 0, READ and WRITE with a CDB of that size for 16 blocks and EDTLs of 8092, 8704 and 8192.
