@@ -87,6 +87,15 @@ failures, so they do not fail CI.
      - A flooding connection is dropped while held back and reinstated, and a second flood follows. Every
        answer, the reassigned READ and the second flood are right, but one frame is counted as
        ``DROP_OUT_OF_WINDOW`` on a clean link. Which frame it is has not been found.
+   * - ``erl/immediate_digest_r2t4``, ``erl/immediate_digest_r2t0``, ``erl/immediate_digest_last``,
+       ``erl/immediate_digest_mor2_last``, ``erl/immediate_digest_data`` and the same runs of
+       ``erl_reduced``
+     - An 8 KiB WRITE with the I bit at ERL 0 whose Data-Out fails its data digest while no other R2T of
+       the task is outstanding. About 422 cycles after the Data-Out was sent the block writes a backend
+       entry for the WRITE, with the bytes past the error never placed, instead of ending the task with
+       CHECK CONDITION. The same WRITE without the I bit (``immediate_digest_plain``) and an error while
+       another R2T is outstanding (``immediate_digest_mor2``, ``immediate_digest_mor4``) end as the
+       specification asks.
    * - ``erl/flood_digest``, ``erl_reduced/flood_digest``
      - A flood with both digests and one Data-Out whose data digest the run spoils on purpose. Every check
        of the run passes, but the capture check's PDU walk counts the spoiled Data-Out as a problem, so the
@@ -236,8 +245,7 @@ Receive and transmit
   the SYN of a connection that firmware hands over meanwhile is resent on the initiator's timer.
 - task's update stage tests ``current.digest_error`` when it submits a task, not the flag that the same
   pass may set. An immediate WRITE whose data digest error empties its window in the pass that also
-  submits it would then reach the backend as a normal WRITE. This was found by reading the RTL and has not
-  been probed.
+  submits it then reaches the backend as a normal WRITE, as the failing ``immediate_digest`` runs show.
 - Segments and commands use only three of the four places in flight of tcprx, because the last one is
   kept for a drain report. Over 8 connections this costs 0.7 cycles a segment in ``tcprx/rate`` (4.63
   cycles). The interval over several connections grows with the context read latency, which was not
