@@ -87,6 +87,15 @@ failures, so they do not fail CI.
      - A flooding connection is dropped while held back and reinstated, and a second flood follows. Every
        answer, the reassigned READ and the second flood are right, but one frame is counted as
        ``DROP_OUT_OF_WINDOW`` on a clean link. Which frame it is has not been found.
+   * - ``erl/immediate_digest_r2t4``, ``erl/immediate_digest_r2t0``, ``erl/immediate_digest_last``,
+       ``erl/immediate_digest_mor2_last``, ``erl/immediate_digest_data`` and the same runs of
+       ``erl_reduced``
+     - An 8 KiB WRITE with the I bit at ERL 0 whose Data-Out fails its data digest while no other R2T of
+       the task is outstanding. About 422 cycles after the Data-Out was sent the block writes a backend
+       entry for the WRITE, with the bytes past the error never placed, instead of ending the task with
+       CHECK CONDITION. The same WRITE without the I bit (``immediate_digest_plain``) and an error while
+       another R2T is outstanding (``immediate_digest_mor2``, ``immediate_digest_mor4``) end as the
+       specification asks.
    * - ``erl/flood_digest``, ``erl_reduced/flood_digest``
      - A flood with both digests and one Data-Out whose data digest the run spoils on purpose. Every check
        of the run passes, but the capture check's PDU walk counts the spoiled Data-Out as a problem, so the
@@ -519,9 +528,6 @@ Testbench
   again after a SNACK carries the StatSN of its first transmission, and the model accepts that value or the
   current one, because RFC 7143 leaves the field of a Data-In without status reserved. The initiator model
   still learns a lost status only from the next status-bearing PDU, R2T or NOP-In, not from a Data-In.
-- The reference model does not check the sense data of the CHECK CONDITION that ends a WRITE after a
-  Data-Out digest error at ERL 0, nor that no R2T follows the error. Only the ``erl/dataout_digest_burst``
-  runs check both, so ``top/dataout_digest_erl0`` and the ERL 0 random runs do not.
 - The reference model sees a Data-In only after the initiator's recovery, so the first transmission of a
   Data-In that the initiator lost or discarded is checked for its StatSN alone, and its resend is checked
   against the model's own mapping. An R2T sent again after an R2T SNACK is checked for its offset and
