@@ -1246,10 +1246,37 @@ named otherwise.
      - no command sent at or below the MaxCmdSN the initiator held is answered with TASK SET FULL
        (0x28), every command GOOD and checked by the scoreboard, and never 300,000 cycles without a
        command finishing
+   * - ``itt_set_8``, ``itt_set_16_immediate``, ``itt_set_64``, ``itt_set_64_erl0``
+     - one session whose initiator picks every ITT so that its key falls into one set of the ITT table,
+       computed from the set function of the task unit document (section ITT table). 8, 16 or 64 tasks,
+       alternately a WRITE of FirstBurstLength plus two bursts and a 4 KiB READ, are issued at once against
+       a backend latency of 3,000 to 6,000 cycles, in two rounds (one for ``_64``). InitialR2T is No, so
+       each WRITE sends unsolicited Data-Out of 512 bytes, with immediate data in ``_16_immediate``. At
+       level 1 the initiator loses the first R2T of every WRITE and the second Data-In of every READ and
+       asks for them with R2T and Data SNACKs, and it sends a DataACK for every A bit. ``_64_erl0`` runs
+       level 0 without SNACKs
+     - more than four tasks live in the set at once, every task GOOD with the data of the flash model, one
+       SNACK for every lost R2T and Data-In, and no command in its window answered with TASK SET FULL
+   * - ``itt_set_timing_64``, ``itt_set_timing_16_plain``
+     - two sessions of one connection each, 9000-byte MTU, fixed DRAM latency, backend latency 300 cycles.
+       The first session sends a WRITE of FirstBurstLength (2,048 bytes) in Data-Out of 128 bytes, in one
+       segment with its Command PDU, alternately into a control set and into a test set of the table. The
+       backend holds the test WRITEs, so the test set grows by one live task a sample (64 or 16 samples of
+       each set), while the control set never holds a live task during a sample. The second session sends a
+       4 KiB READ at the same time each sample. Then, at level 1, the first session sends 16 segments of
+       four DataACK SNACKs for held READs outside the ways of the test set, and 16 for three held READs of
+       the control set, each with a READ of its own behind them in the same segment, again with a READ of
+       the second session beside each. ``_16_plain`` runs without digests and with immediate data
+     - every Command PDU reaches the AW of its backend doorbell within 80 cycles of its last byte, the
+       worst figure of the test set exceeds that of the control set by at most 8 cycles (``+slack``), for
+       the Data-Out last byte to the AW that places its data, for the commands of the second session and
+       for the commands behind SNACKs, and every held task ends GOOD with the data of the flash model
 
 Each ``flood_*`` run of ``erl`` also checks that the ACK checker reports nothing, that the initiator needs
 no retransmission and that a READ completes on every connection at the end. ``erl_reduced`` runs
-``flood_drop``, ``flood_logout``, ``flood_snack``, ``flood_session_abort`` and ``flood_digest``.
+``flood_drop``, ``flood_logout``, ``flood_snack``, ``flood_session_abort`` and ``flood_digest``, and
+``itt_set_8`` and ``itt_set_timing_8``, which are ``itt_set_8`` and ``itt_set_timing_64`` with 8 test
+samples, in a table of 16 sets.
 
 The random runs change PDU bytes with the network's ``corrupt_pdu_ppm`` (``+t2i_corrupt_pdu`` and
 ``+i2t_corrupt_pdu``), which patches the TCP checksum so only the data digest can catch the change. A

@@ -27,6 +27,7 @@ module tb_erl;
   `include "erl_flood.svh"
   `include "erl_fw_error.svh"
   `include "erl_itt.svh"
+  `include "erl_itt_set.svh"
   `include "multi_login_queue.svh"
   `include "multi_exception_queue.svh"
   `include "erl_exception_queue.svh"
@@ -96,6 +97,8 @@ module tb_erl;
       "flood_digest": scenario_flood_digest();
       "fw_read_error": scenario_fw_read_error();
       "itt_share": scenario_itt_share();
+      "itt_set": scenario_itt_set();
+      "itt_set_timing": scenario_itt_set_timing();
       "exception_queue_drop": scenario_exception_queue_drop();
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase
