@@ -91,6 +91,22 @@ failures, so they do not fail CI.
      - A flood with both digests and one Data-Out whose data digest the run spoils on purpose. Every check
        of the run passes, but the capture check's PDU walk counts the spoiled Data-Out as a problem, so the
        run fails on its own checker.
+   * - ``erl/itt_set_timing_64``, ``erl/itt_set_timing_16_plain``, ``erl_reduced/itt_set_timing_8``
+     - A WRITE of 2,048 bytes sent in 16 unsolicited Data-Out of 128 bytes in one segment with its Command
+       PDU, into a set of the ITT table that holds no other live task. In the first sample of
+       ``itt_set_timing_64`` and of ``itt_set_timing_8`` the Command PDU of another session that arrived right
+       behind that segment took 673 cycles to the AW of its backend doorbell, against the 80-cycle command
+       latency target, and the Data-Out were placed up to 613 cycles after their last byte. The build that
+       gave these figures then lost its place in the byte stream of the connection, so the samples of the
+       set with many live tasks, and the comparison of the two sets, have not been measured.
+       ``itt_set_timing_16_plain`` has not been run.
+   * - ``erl/itt_set_8``, ``erl/itt_set_16_immediate``, ``erl/itt_set_64``, ``erl/itt_set_64_erl0``,
+       ``erl_reduced/itt_set_8``
+     - Not run to their end with the current testbench. In an earlier build of ``itt_set_8`` the block
+       answered four R2T SNACKs and three Data SNACKs of tasks in a set with eight live tasks correctly, and
+       ``erl_reduced/itt_set_8`` two Data SNACKs. Both runs then failed on the initiator model, which
+       delivered the Data-In that filled one gap ahead of a Data-In it held behind another gap. The
+       initiator now loses a PDU only while no gap is open.
 
 Targets
 -------

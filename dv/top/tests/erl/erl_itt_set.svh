@@ -66,19 +66,26 @@ class itt_set_loss extends cw_tb_iscsi_observer;
   bit lose_data_in[bit [31:0]];
   int unsigned r2t_losses;
   int unsigned data_in_losses;
+  int unsigned skipped;
 
-  // Arm the loss of the PDU that recovery takes right after this call
+  // Arm the loss of the PDU that recovery takes right after this call. A PDU is lost only while
+  // recovery holds nothing, because recovery delivers the PDU that fills a gap ahead of PDUs it
+  // holds behind another gap.
   virtual function void arrived(string connection, cw_tb_iscsi_pdu pdu);
     bit [31:0] itt = pdu.itt();
     if (connection != erl.conn.name) return;
-    if (pdu.opcode() == ISCSI_R2T && pdu.data_sn() == 0 && lose_r2t.exists(itt)) begin
+    if (pdu.opcode() == ISCSI_R2T && pdu.data_sn() == 0 && lose_r2t.exists(itt))
       lose_r2t.delete(itt);
-      r2t_losses++;
-    end else if (pdu.opcode() == ISCSI_DATA_IN && pdu.data_sn() == 1 && !pdu.final_bit() &&
-                 lose_data_in.exists(itt)) begin
+    else if (pdu.opcode() == ISCSI_DATA_IN && pdu.data_sn() == 1 && !pdu.final_bit() &&
+             lose_data_in.exists(itt))
       lose_data_in.delete(itt);
-      data_in_losses++;
-    end else return;
+    else return;
+    if (erl.gaps.size() != 0 || erl.held.size() != 0) begin
+      skipped++;
+      return;
+    end
+    if (pdu.opcode() == ISCSI_R2T) r2t_losses++;
+    else data_in_losses++;
     erl.lose_opcode = pdu.opcode();
     erl.lose_skip = 0;
     erl.lose_count = 1;
@@ -222,18 +229,18 @@ task automatic scenario_itt_set();
   end
 
   // Check that the stimulus reached what it was meant to
-  $display("erl_itt_set: at most %0d live tasks in the set at once, %0d unsolicited Data-Out, %0d Data/R2T SNACKs and %0d DataACKs sent for them",
-           peak, lookups.data_outs, lookups.snacks[0], lookups.snacks[2]);
+  $display("erl_itt_set: %0d WRITEs and %0d READs, at most %0d live tasks in the set at once, %0d unsolicited Data-Out, %0d Data/R2T SNACKs and %0d DataACKs sent for them",
+           write_count, read_count, peak, lookups.data_outs, lookups.snacks[0], lookups.snacks[2]);
   if (peak <= 4)
     $fatal(1, "erl_itt_set: the set never held more than four live tasks, so no task went outside its ways");
   if (lookups.data_outs == 0) $fatal(1, "erl_itt_set: no unsolicited Data-Out was sent");
   if (level > 0) begin
-    $display("erl_itt_set: %0d R2Ts and %0d Data-In lost, recovery %s", loss.r2t_losses,
-             loss.data_in_losses, erl.summary());
+    $display("erl_itt_set: %0d R2Ts and %0d Data-In lost, %0d chosen ones kept because recovery held a gap, recovery %s",
+             loss.r2t_losses, loss.data_in_losses, loss.skipped, erl.summary());
     if (loss.lose_r2t.size() != 0 || loss.lose_data_in.size() != 0)
       $fatal(1, "erl_itt_set: %0d R2Ts and %0d Data-In chosen for loss never arrived",
              loss.lose_r2t.size(), loss.lose_data_in.size());
-    if (loss.r2t_losses != write_count || erl.r2t_snacks < loss.r2t_losses ||
+    if (loss.r2t_losses == 0 || erl.r2t_snacks < loss.r2t_losses ||
         erl.data_snacks < loss.data_in_losses || erl.lost != loss.r2t_losses + loss.data_in_losses)
       $fatal(1, "erl_itt_set: %0d R2T SNACKs for %0d lost R2Ts and %0d Data SNACKs for %0d lost Data-In",
              erl.r2t_snacks, loss.r2t_losses, erl.data_snacks, loss.data_in_losses);
@@ -381,8 +388,12 @@ class itt_set_monitor;
       entry.offset = cw_tb_util::get32(stream.data, 40);
       entry.cycle = stream.cycles[length-1];
       ends.push_back(entry);
-      stream.data = stream.data[length:$];
-      stream.cycles = stream.cycles[length:$];
+
+      // Pop the PDU byte by byte, because a slice from the end of a queue kept its last byte
+      repeat (length) begin
+        void'(stream.data.pop_front());
+        void'(stream.cycles.pop_front());
+      end
     end
   endfunction
 
