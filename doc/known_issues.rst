@@ -92,21 +92,20 @@ failures, so they do not fail CI.
        of the run passes, but the capture check's PDU walk counts the spoiled Data-Out as a problem, so the
        run fails on its own checker.
    * - ``erl/itt_set_timing_64``, ``erl/itt_set_timing_16_plain``, ``erl_reduced/itt_set_timing_8``
-     - A WRITE of 2,048 bytes sent in 16 unsolicited Data-Out of 128 bytes in one segment with its Command
-       PDU, into a set of the ITT table that holds no other live task. In the first sample of
-       ``itt_set_timing_64`` and of ``itt_set_timing_8`` the Command PDU of another session that arrived right
-       behind that segment took 673 cycles to the AW of its backend doorbell, against the 80-cycle command
-       latency target, and the Data-Out were placed up to 613 cycles after their last byte. The build that
-       gave these figures then lost its place in the byte stream of the connection, so the samples of the
-       set with many live tasks, and the comparison of the two sets, have not been measured.
-       ``itt_set_timing_16_plain`` has not been run.
-   * - ``erl/itt_set_8``, ``erl/itt_set_16_immediate``, ``erl/itt_set_64``, ``erl/itt_set_64_erl0``,
-       ``erl_reduced/itt_set_8``
-     - Not run to their end with the current testbench. In an earlier build of ``itt_set_8`` the block
-       answered four R2T SNACKs and three Data SNACKs of tasks in a set with eight live tasks correctly, and
-       ``erl_reduced/itt_set_8`` two Data SNACKs. Both runs then failed on the initiator model, which
-       delivered the Data-In that filled one gap ahead of a Data-In it held behind another gap. The
-       initiator now loses a PDU only while no gap is open.
+     - A WRITE of 2,048 bytes sent as 16 unsolicited Data-Out of 128 bytes in one segment with its Command
+       PDU. With no live task in the set of its ITT, its Data-Out are placed up to 613 cycles after their
+       last byte and the Command PDU of another session right behind the segment takes 673 cycles to the
+       AW of its backend doorbell, against the 80-cycle command latency target. Both figures grow with the
+       live tasks of the set, to 1,157 and 1,217 cycles with 63 (``itt_set_timing_64``) and to 709 and 769
+       cycles with 7 at reduced size, above the 8 cycles of slack the runs allow over the control set. The
+       SNACK samples then stop on a Reject with reason 0x04 that answers a DataACK SNACK (BegRun 0) for a
+       held READ that has sent no Data-In. ``itt_set_timing_16_plain`` has not been run.
+   * - ``erl/itt_set_8``, ``erl_reduced/itt_set_8``, ``erl/itt_set_16_immediate``, ``erl/itt_set_64``,
+       ``erl/itt_set_64_erl0``
+     - In ``itt_set_8`` and ``erl_reduced/itt_set_8`` every task of a set with eight live tasks ends GOOD with
+       the data of the flash model, and every R2T and Data SNACK for them is answered, but
+       ``check_pcap.py`` reports two problems in the capture, which have not been looked into. The other
+       three runs have not been run.
 
 Targets
 -------
