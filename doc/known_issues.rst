@@ -16,6 +16,16 @@ failures, so they do not fail CI.
 
    * - Run
      - Reason
+   * - ``quiesce/slot_digest_seed1``, ``_seed2``, ``_seed4``, ``quiesce/datain_digest``, ``quiesce/login``,
+       ``quiesce/loss`` and the same runs of ``quiesce_reduced`` (``slot_digest_seed1`` only)
+     - A stop in mid-traffic can leave ``RegStatus`` bit 1 (idle) at 0 for good although every AXI burst
+       has ended, against the section Reset of the specification. Over the rounds of these runs 3 of 56 stops
+       aimed at a transmit ring write hang at full size and 1 of 28 at reduced size, 1 of 10 after a Data-In
+       payload read at each size, 1 and 2 of 10 during a login, and 7 of 8 and 6 of 10 after a reassembly
+       access with loss. ``quiesce/loss`` then fails on a connection that is not handed over.
+   * - ``quiesce/dataout``, ``quiesce_reduced/dataout``
+     - Every stop reaches idle, but the capture check reports ``lost_segment`` on initiator data segments of
+       connections that a reset of an earlier round cut off. The cause was not looked into.
    * - ``top/perf_mid_segment``
      - A Command PDU followed by 1056 bytes in its segment is acted on only once the TCP checksum of the
        whole segment has passed, about 130 beats after its last byte, so it misses the 80-cycle command

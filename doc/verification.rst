@@ -471,6 +471,78 @@ possible cycle, and the trace is checked wherever the two agree. A fault that ra
 fails the run. ``statistics_header_digest`` ends after its checks without the capture check, because it
 sends a header digest error on purpose.
 
+Quiesce test
+~~~~~~~~~~~~
+
+The test ``quiesce`` (``dv/top/tests/quiesce``) repeats the quiesce and reset of the interface document in
+rounds, and ``quiesce_reduced`` builds the same rounds with ``CW_SIZE_REDUCED``. Each round opens one session
+of two connections. The leader negotiates DataDigest CRC32C and the second connection none, and HeaderDigest
+is drawn for each. The round then sends READs and WRITEs over both connections at queue depth 8, each on a
+range of its own, and writes ``RegCtrl`` with the stop bit set at a point drawn from the seed. Firmware then
+polls ``RegStatus`` every 8 cycles until the idle bit is 1.
+
+The stop point is a command drawn from all of the round's commands and a fraction of the mean gap between
+command issues after it. A run line can aim the stop at a DRAM access: after the drawn point the round waits
+for the next handshake of that kind and then a drawn number of cycles up to ``+spread``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``+aim``
+     - Next access
+   * - ``tx_ring``
+     - AW into the transmit rings (PDU headers and data digest write-backs)
+   * - ``buffer_write``
+     - AW into the task buffers (Data-Out placement)
+   * - ``buffer_read``
+     - AR from the task buffers (Data-In payload)
+   * - ``reassembly``
+     - AW or AR in the reassembly area
+   * - ``completion``
+     - backend completion written into the completion ring, before its doorbell
+   * - ``none``
+     - no aim
+
+With ``+login=1`` the second connection logs in while the leader's traffic runs, and the stop comes up to
+``+login_span`` cycles after its TCP handshake. The run fails if no stop found the login unfinished.
+
+A monitor on the ``m_axi`` pins counts every AR until its last R beat, every AW until its B, and the W beats
+that the AWs announce. The round fails when the idle bit is still 0 ``+idle_bound`` cycles after the stop
+(50,000 by default), when the idle bit is 1 while a burst is open or W beats are owed, or when an AR, AW or W
+valid is high in the ``+quiet`` cycles after idle (5,000 by default) while the stop bit stays set. The round
+records the finding and goes on, so one run gives the rate of failing stops. After a hang the block is reset
+with its AXI port.
+
+Before the reset the round waits until the backend model has completed every command, ends its initiator
+tasks and takes the firmware loop's turn and the APB bus, so that no firmware pass or register access spans
+the reset. The block alone is then reset, every connection is forgotten as in ``reset_mid_traffic``, the
+epoch advances and firmware sets the block up again. A last round without a stop runs all its commands to
+their end, and the run ends with the usual final checks and the capture check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - Stimulus
+   * - ``slot_digest_seed1`` to ``slot_digest_seed4``
+     - 12 or 16 rounds of 40 commands, half of them WRITEs, up to 32 blocks each, the stop aimed at a
+       transmit ring write
+   * - ``dataout``
+     - WRITEs only of up to 64 blocks with InitialR2T No and ImmediateData Yes, the stop aimed at Data-Out
+       placement
+   * - ``datain_digest``
+     - READs only of up to 128 blocks, the stop aimed at a Data-In payload read
+   * - ``login``
+     - the stop during the second connection's login
+   * - ``loss``
+     - 2% of the initiator's frames dropped and 8% reordered, the stop aimed at a reassembly access
+   * - ``completions``
+     - backend latency from 2,000 to 6,000 cycles, the stop up to 40 cycles after a completion, and a quiet
+       window of 8,000 cycles so that later completions arrive while the block is idle
+
+``quiesce_reduced`` has ``slot_digest_seed1`` and ``slot_digest_seed2`` and the five other runs, each with
+seeds of its own.
+
 Loss recovery test
 ~~~~~~~~~~~~~~~~~~
 
