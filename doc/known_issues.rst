@@ -16,13 +16,6 @@ failures, so they do not fail CI.
 
    * - Run
      - Reason
-   * - ``quiesce/slot_digest_seed1``, ``_seed2``, ``_seed4``, ``quiesce/datain_digest``, ``quiesce/login``,
-       ``quiesce/loss`` and the same runs of ``quiesce_reduced`` (``slot_digest_seed1`` only)
-     - A stop in mid-traffic can leave ``RegStatus`` bit 1 (idle) at 0 for good although every AXI burst
-       has ended, against the section Reset of the specification. Over the rounds of these runs 3 of 56 stops
-       aimed at a transmit ring write hang at full size and 1 of 28 at reduced size, 1 of 10 after a Data-In
-       payload read at each size, 1 and 2 of 10 during a login, and 7 of 8 and 6 of 10 after a reassembly
-       access with loss. ``quiesce/loss`` then fails on a connection that is not handed over.
    * - ``quiesce/dataout``, ``quiesce_reduced/dataout``
      - Every stop reaches idle, but the capture check reports ``lost_segment`` on initiator data segments of
        connections that a reset of an earlier round cut off. The cause was not looked into.
@@ -97,15 +90,6 @@ failures, so they do not fail CI.
      - A flooding connection is dropped while held back and reinstated, and a second flood follows. Every
        answer, the reassigned READ and the second flood are right, but one frame is counted as
        ``DROP_OUT_OF_WINDOW`` on a clean link. Which frame it is has not been found.
-   * - ``erl/immediate_digest_r2t4``, ``erl/immediate_digest_r2t0``, ``erl/immediate_digest_last``,
-       ``erl/immediate_digest_mor2_last``, ``erl/immediate_digest_data`` and the same runs of
-       ``erl_reduced``
-     - An 8 KiB WRITE with the I bit at ERL 0 whose Data-Out fails its data digest while no other R2T of
-       the task is outstanding. About 422 cycles after the Data-Out was sent the block writes a backend
-       entry for the WRITE, with the bytes past the error never placed, instead of ending the task with
-       CHECK CONDITION. The same WRITE without the I bit (``immediate_digest_plain``) and an error while
-       another R2T is outstanding (``immediate_digest_mor2``, ``immediate_digest_mor4``) end as the
-       specification asks.
    * - ``erl/flood_digest``, ``erl_reduced/flood_digest``
      - A flood with both digests and one Data-Out whose data digest the run spoils on purpose. Every check
        of the run passes, but the capture check's PDU walk counts the spoiled Data-Out as a problem, so the
