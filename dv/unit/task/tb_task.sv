@@ -2179,6 +2179,18 @@ module tb_task;
     @(posedge clk);
   endtask
 
+  // Report a data digest error over a range of a command's Data-Out, as erl does
+  task automatic send_digest_error(int unsigned id, int unsigned offset, int unsigned length);
+    recover_t message;
+    message = '0;
+    message.kind = RECOVER_DIGEST_ERROR;
+    message.conn = '0;
+    message.task_index = task_t'(commands[id].task_index);
+    message.offset = offset_t'(offset);
+    message.length = offset_t'(length);
+    send_recover(message);
+  endtask
+
   // Start commands of session 0 on one connection, send no Data-Out, and wait until every READ
   // has its Data-In and StatSN and every WRITE has an R2T
   task automatic start_on(int unsigned conn, int unsigned count, output int unsigned ids[$]);
@@ -3149,7 +3161,6 @@ module tb_task;
   task automatic run_digest_erl0();
     int unsigned id;
     hdr_rsp_t response;
-    recover_t message;
     logic [7:0] expected_sense[20];
     setup_directed(0, 1'b1, 1'b0, 1024, 1024, 1, 1'b1, 1'b1);
     expected_sense = '{8'h00, 8'h12, 8'h70, 8'h00, 8'h0B, 8'h00, 8'h00, 8'h00, 8'h00, 8'h0A,
@@ -3164,13 +3175,7 @@ module tb_task;
       end
       expect_r2t(id, TXW_R2T, k, k * 1024, 1024, "burst with the error");
       data_out(id, k * 1024, 512, 0, 1'b1, 1'b0, 1'b0, response);
-      message = '0;
-      message.kind = RECOVER_DIGEST_ERROR;
-      message.conn = '0;
-      message.task_index = task_t'(commands[id].task_index);
-      message.offset = offset_t'(k * 1024);
-      message.length = offset_t'(512);
-      send_recover(message);
+      send_digest_error(id, k * 1024, 512);
       expect_quiet(300, "burst not yet answered");
       data_out(id, k * 1024 + 512, 512, 1, 1'b1, 1'b1, 1'b1, response);
       expect_status(id, ScsiCheckCondition, 18, "WRITE with a digest error");
@@ -3198,7 +3203,6 @@ module tb_task;
     int unsigned bursts;
     int unsigned waited;
     hdr_rsp_t response;
-    recover_t message;
     logic [7:0] expected_sense[20];
     failed_burst = 4;
     void'($value$plusargs("burst=%d", failed_burst));
@@ -3227,13 +3231,7 @@ module tb_task;
     // Fail the digest of the Data-Out of the whole burst
     expect_r2t(id, TXW_R2T, failed_burst, failed_burst * 1024, 1024, "burst with the error");
     data_out(id, failed_burst * 1024, 1024, 0, 1'b1, 1'b1, 1'b0, response);
-    message = '0;
-    message.kind = RECOVER_DIGEST_ERROR;
-    message.conn = '0;
-    message.task_index = task_t'(commands[id].task_index);
-    message.offset = offset_t'(failed_burst * 1024);
-    message.length = offset_t'(1024);
-    send_recover(message);
+    send_digest_error(id, failed_burst * 1024, 1024);
 
     // Expect the sense status and no R2T or submission after it
     expect_status(id, ScsiCheckCondition, 18, "immediate WRITE with a digest error");
@@ -3397,16 +3395,9 @@ module tb_task;
         hdr_rsp_t response;
         item = pending.pop_front();
         if (chance(4)) begin
-          recover_t message;
           data_out(item.id, item.offset, item.length, item.data_sn, item.solicited,
                    item.final_flag, 1'b0, response);
-          message = '0;
-          message.kind = RECOVER_DIGEST_ERROR;
-          message.conn = '0;
-          message.task_index = task_t'(commands[item.id].task_index);
-          message.offset = offset_t'(item.offset);
-          message.length = offset_t'(item.length);
-          send_recover(message);
+          send_digest_error(item.id, item.offset, item.length);
           expect_id.push_back(item.id);
           expect_offset.push_back(item.offset);
           expect_length.push_back(item.length);
