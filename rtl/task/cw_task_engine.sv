@@ -331,7 +331,7 @@ module cw_task_engine
 
   task_rec_t ram_record;
   task_rec_t forward_q;
-  logic      forward_hit_q;
+  logic      forward_hit;
   task_rec_t current;
   task_rec_t next;
   logic      write_record;
@@ -351,11 +351,25 @@ module cw_task_engine
     localparam int unsigned Width = group == RecordGroups - 1 ? RecordWidth - Low : RecordGroupWidth;
 
     task_t read_address_q;
+    logic  forward_hit_q;
 
     (* keep *)
     always_ff @(posedge clk) begin
       read_address_q <= issue_task;
     end
+
+    // Keep a forwarding select for each group too, because one flop driving the select of
+    // every record bit gave a buffer chain that alone took most of the cycle
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        forward_hit_q <= 1'b0;
+      end else begin
+        forward_hit_q <= forward_hit;
+      end
+    end
+
+    assign current[Low+:Width] = forward_hit_q ? forward_q[Low+:Width] : ram_record[Low+:Width];
 
     // The update takes the read data only in the cycle after the read, so it is not held
     cw_sram_1r1w #(
@@ -376,20 +390,12 @@ module cw_task_engine
   // Write back every staged record, changed or not, so the write enable comes from flops
   // rather than from the end of the update. An update that leaves write_record low leaves its
   // record unchanged. Compare the task in the read stage with the staged one a cycle ahead, so
-  // the forwarding select is a flop too.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      forward_hit_q <= 1'b0;
-    end else begin
-      forward_hit_q <= stage_q && read_task_q == stage_task_q;
-    end
-  end
+  // the forwarding select of each group is a flop too.
+  assign forward_hit = stage_q && read_task_q == stage_task_q;
 
   always_ff @(posedge clk) begin
     forward_q <= next;
   end
-
-  assign current = forward_hit_q ? forward_q : ram_record;
 
   // ---------------------------------------------------------------------------
   // Ping area of each connection, read with a ping header or the StatSN of its echo
