@@ -88,10 +88,14 @@ class cw_tb_mac_rx_driver extends cw_tb_frame_sink;
       @(posedge vif.clk);
 
       // Abandon a frame cut by reset
+      // Log it as a drop, because it is missing from the capture and the initiator's later
+      // segments leave a gap there.
       if (!vif.rst_n) begin
         if (current != null) begin
           frames_lost_in_reset++;
           cw_tb_report::info("mac_rx", $sformatf("frame %0d cut by reset", current.id));
+          if (log != null)
+            log.note("i2t", "drop", current, cw_tb_impairment_log::describe(current), "cause=reset");
           current = null;
         end
         vif.tvalid <= 1'b0;
@@ -138,6 +142,7 @@ class cw_tb_mac_tx_monitor;
   virtual cw_tb_axis_if vif;
   cw_tb_rng rng;
   cw_tb_pcap pcap;
+  cw_tb_impairment_log log;
   cw_tb_frame_sink sink;
 
   // tready closes for close_cycles after every frame (FCS, gap and preamble)
@@ -175,10 +180,17 @@ class cw_tb_mac_tx_monitor;
       @(posedge vif.clk);
 
       // Forget a frame cut by reset
+      // Log its bytes so far as a drop, because the capture never sees it.
       if (!vif.rst_n) begin
         if (in_frame) begin
           frames_lost_in_reset++;
           cw_tb_report::info("mac_tx", "frame cut by reset");
+          if (log != null) begin
+            cw_tb_frame frame = new();
+            frame.data = data;
+            log.note("t2i", "drop", frame, cw_tb_impairment_log::describe(frame),
+                     $sformatf("cause=reset bytes=%0d", data.size()));
+          end
         end
         data.delete();
         in_frame = 0;

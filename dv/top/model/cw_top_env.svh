@@ -119,6 +119,7 @@ class cw_top_env;
     mac_rx.log = impairments;
     mac_tx = new(tx_vif, seed * 16 + 2);
     mac_tx.pcap = pcap;
+    mac_tx.log = impairments;
     // Diagnosis only: let a transmit underrun pass to see what follows it
     if ($test$plusargs("allow_tx_underrun")) mac_tx.forbid_underrun = 0;
     network = new(rx_vif, seed * 16 + 3);
