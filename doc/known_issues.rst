@@ -16,9 +16,6 @@ failures, so they do not fail CI.
 
    * - Run
      - Reason
-   * - ``quiesce/dataout``, ``quiesce_reduced/dataout``
-     - Every stop reaches idle, but the capture check reports ``lost_segment`` on initiator data segments of
-       connections that a reset of an earlier round cut off. The cause was not looked into.
    * - ``top/perf_mid_segment``
      - A Command PDU followed by 1056 bytes in its segment is acted on only once the TCP checksum of the
        whole segment has passed, about 130 beats after its last byte, so it misses the 80-cycle command
