@@ -92,20 +92,20 @@ failures, so they do not fail CI.
        of the run passes, but the capture check's PDU walk counts the spoiled Data-Out as a problem, so the
        run fails on its own checker.
    * - ``erl/itt_set_timing_64``, ``erl/itt_set_timing_16_plain``, ``erl_reduced/itt_set_timing_8``
-     - A WRITE of 2,048 bytes sent as 16 unsolicited Data-Out of 128 bytes in one segment with its Command
-       PDU. With no live task in the set of its ITT, its Data-Out are placed up to 613 cycles after their
-       last byte and the Command PDU of another session right behind the segment takes 673 cycles to the
-       AW of its backend doorbell, against the 80-cycle command latency target. Both figures grow with the
-       live tasks of the set, to 1,157 and 1,217 cycles with 63 (``itt_set_timing_64``) and to 709 and 769
-       cycles with 7 at reduced size, above the 8 cycles of slack the runs allow over the control set. The
-       SNACK samples then stop on a Reject with reason 0x04 that answers a DataACK SNACK (BegRun 0) for a
-       held READ that has sent no Data-In. ``itt_set_timing_16_plain`` has not been run.
-   * - ``erl/itt_set_8``, ``erl_reduced/itt_set_8``, ``erl/itt_set_16_immediate``, ``erl/itt_set_64``,
-       ``erl/itt_set_64_erl0``
-     - In ``itt_set_8`` and ``erl_reduced/itt_set_8`` every task of a set with eight live tasks ends GOOD with
-       the data of the flash model, and every R2T and Data SNACK for them is answered, but
-       ``check_pcap.py`` reports two problems in the capture, which have not been looked into. The other
-       three runs have not been run.
+     - A WRITE of 2,048 bytes sent as 16 unsolicited Data-Out of 128 bytes in one segment, with the Command
+       PDU of another session right behind the segment. The Data-Out are placed up to 613 cycles after
+       their last byte and the other command takes 673 cycles to the AW of its backend doorbell (549 and
+       609 without digests), whether the set of the WRITE's ITT holds no live task or 63 (7 at reduced
+       size). The runs therefore pass their check against the control set and miss the 80-cycle command
+       latency target. The SNACK samples then stop on a Reject with reason 0x04. The testbench sends its
+       DataACK SNACKs with Target Transfer Tag 0xffffffff for READs that have sent no Data-In, but a DataACK
+       names its task by that tag (RFC 7143, section 11.16), so these SNACKs are outside the protocol and
+       look up no ITT.
+   * - ``erl/itt_set_8``, ``erl_reduced/itt_set_8``, ``erl/itt_set_64``, ``erl/itt_set_64_erl0``
+     - Every task of a set with 8 or 64 live tasks ends GOOD with the data of the flash model, and every
+       R2T and Data SNACK for them is answered, but tshark decodes one initiator segment that starts with a
+       SCSI Command PDU whose F bit is clear as a malformed packet, so ``check_pcap.py`` fails. The cause
+       was not looked into.
 
 Targets
 -------
@@ -137,7 +137,11 @@ Targets
        verdict, 2 to the descriptor), 9 in tcprx up to the frame store read (8 to the commit), 16 from the
        read to the header request to task (7 beats of a 52-byte PDU and the header digest), 9 waiting for
        task's header answer, 5 to the PDU end, 7 in task to the submission request and 24 in dma (2 to the
-       entry's AW, 20 to its B response with 4 W beats and the DRAM model's 16, 2 to the doorbell AW)
+       entry's AW, 20 to its B response with 4 W beats and the DRAM model's 16, 2 to the doorbell AW).
+       Missed for a Command PDU right behind a segment of 16 unsolicited Data-Out of 128 bytes of another
+       session: 673 cycles with both digests and 609 without (``make test``, runs ``erl/itt_set_timing_64``
+       and ``erl/itt_set_timing_16_plain``), while the Data-Out ahead of it are placed up to 613 cycles after
+       their last byte. Where these cycles go was not measured
    * - completion to first Data-In byte
      - at most 120 cycles
      - met: at most 116 cycles over 64 samples (``make test``, run ``top/perf``). pdutx posts the hint as the slot

@@ -1359,8 +1359,10 @@ named otherwise.
        (0x28), every command GOOD and checked by the scoreboard, and never 300,000 cycles without a
        command finishing
    * - ``itt_set_8``, ``itt_set_16_immediate``, ``itt_set_64``, ``itt_set_64_erl0``
-     - one session whose initiator picks every ITT so that its key falls into one set of the ITT table,
-       computed from the set function of the task unit document (section ITT table). 8, 16 or 64 tasks,
+     - one session whose initiator picks every ITT so that its keys would share one set of a 4-way table
+       of 128 sets whose set is the remainder of the 37-bit key (session above ITT) divided by
+       x^7 + x^3 + 1 (x^4 + x + 1 for 16 sets), the table the task unit had before its keys were compared
+       in parallel. The test computes the sets itself. 8, 16 or 64 tasks,
        alternately a WRITE of FirstBurstLength plus two bursts and a 4 KiB READ, are issued at once against
        a backend latency of 3,000 to 6,000 cycles, in two rounds (one for ``_64``). InitialR2T is No, so
        each WRITE sends unsolicited Data-Out of 512 bytes, with immediate data in ``_16_immediate``. At
@@ -1372,11 +1374,11 @@ named otherwise.
    * - ``itt_set_timing_64``, ``itt_set_timing_16_plain``
      - two sessions of one connection each, 9000-byte MTU, fixed DRAM latency, backend latency 300 cycles.
        The first session sends a WRITE of FirstBurstLength (2,048 bytes) in Data-Out of 128 bytes, in one
-       segment with its Command PDU, alternately into a control set and into a test set of the table. The
+       segment with its Command PDU, alternately into a control set and into a test set, computed as above. The
        backend holds the test WRITEs, so the test set grows by one live task a sample (64 or 16 samples of
        each set), while the control set never holds a live task during a sample. The second session sends a
        4 KiB READ at the same time each sample. Then, at level 1, the first session sends 16 segments of
-       four DataACK SNACKs for held READs outside the ways of the test set, and 16 for three held READs of
+       four DataACK SNACKs for held READs of the test set, and 16 for three held READs of
        the control set, each with a READ of its own behind them in the same segment, again with a READ of
        the second session beside each. ``_16_plain`` runs without digests and with immediate data
      - every Command PDU reaches the AW of its backend doorbell within 80 cycles of its last byte, the

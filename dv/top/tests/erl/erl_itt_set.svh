@@ -232,7 +232,7 @@ task automatic scenario_itt_set();
   $display("erl_itt_set: %0d WRITEs and %0d READs, at most %0d live tasks in the set at once, %0d unsolicited Data-Out, %0d Data/R2T SNACKs and %0d DataACKs sent for them",
            write_count, read_count, peak, lookups.data_outs, lookups.snacks[0], lookups.snacks[2]);
   if (peak <= 4)
-    $fatal(1, "erl_itt_set: the set never held more than four live tasks, so no task went outside its ways");
+    $fatal(1, "erl_itt_set: the set never held more than four live tasks");
   if (lookups.data_outs == 0) $fatal(1, "erl_itt_set: no unsolicited Data-Out was sent");
   if (level > 0) begin
     $display("erl_itt_set: %0d R2Ts and %0d Data-In lost, %0d chosen ones kept because recovery held a gap, recovery %s",
@@ -500,7 +500,7 @@ endtask
 // buffer AW of its data.
 //
 // SNACK samples (ERL 1 and 2) send +snack_run DataACK SNACKs for READs that the backend holds in
-// the test set (outside its ways, because the set is already full) or in the control set, and a
+// the test set or in the control set, and a
 // READ of the same session in the same segment behind them.
 //
 // Every command must reach its doorbell within the 80-cycle budget, and no figure of the test set

@@ -81,7 +81,7 @@ every target.
 | READ throughput, 64 KiB commands, 8 connections, 9000-byte frames, both digests | at least 23 Gb/s | 25.45 Gb/s | `make test`, run `multi/throughput_read` |
 | WRITE throughput, same setup | at least 23 Gb/s | 24.46 Gb/s | `make test`, run `multi/throughput_write` |
 | 4 KiB READs over 64 connections at depth 4, 1500-byte frames, backend 80 us | at least 600,000 a second | 695,313 a second, no frame dropped | `make test`, run `multi/command_rate` |
-| last Command PDU byte to backend doorbell | at most 80 cycles | missed in mid-segment: median 201, worst 204 cycles with 1056 bytes behind the Command PDU in its segment (`top/perf_mid_segment`); missed for the second of two Command PDUs in one segment, 94 cycles (93 without digests, 95 over IPv6 on a VLAN), and by 1 cycle for the first of them over IPv6 on a VLAN (`top/perf_command_pair*`); met at 72 cycles for a Command PDU alone at the end of its segment and 80 for the first of two over IPv4 (`top/perf`) | `make test`, runs `top/perf`, `top/perf_command_pair*` and `top/perf_mid_segment` |
+| last Command PDU byte to backend doorbell | at most 80 cycles | missed in mid-segment: median 201, worst 204 cycles with 1056 bytes behind the Command PDU in its segment (`top/perf_mid_segment`); missed for the second of two Command PDUs in one segment, 94 cycles (93 without digests, 95 over IPv6 on a VLAN), and by 1 cycle for the first of them over IPv6 on a VLAN (`top/perf_command_pair*`); missed right behind a segment of 16 unsolicited Data-Out of 128 bytes, 673 cycles (`erl/itt_set_timing_64`); met at 72 cycles for a Command PDU alone at the end of its segment and 80 for the first of two over IPv4 (`top/perf`) | `make test`, runs `top/perf`, `top/perf_command_pair*` and `top/perf_mid_segment` |
 | completion doorbell to first Data-In byte | at most 120 cycles | at most 116 cycles | `make test`, run `top/perf` |
 | rxparse, 64-byte frames | one every 8 cycles | 512 frames in 4,096 cycles, none refused or dropped; one connection whose requests need answers faster than they can leave is held back by its window without a drop (`multi/receive_stall*`, `multi/mix_full_nops`), but several doing so at once still drop frames (known issues, `multi/mix_full_nops_8` and the `flood_*` runs) | `make test`, run `multi/rx_line_rate` |
 | tcprx, one segment | at most 8 cycles | 4.63 cycles over 8 connections, 3.97 on one, in order and out of order | `make test`, run `tcprx/rate` |
