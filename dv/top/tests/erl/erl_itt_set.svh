@@ -500,8 +500,8 @@ endtask
 // buffer AW of its data.
 //
 // SNACK samples (ERL 1 and 2) send +snack_run DataACK SNACKs for READs that the backend holds in
-// the test set or in the control set, and a
-// READ of the same session in the same segment behind them.
+// the test set or in the control set, and a READ of the same session in the same segment behind
+// them.
 //
 // Every command must reach its doorbell within the 80-cycle budget, and no figure of the test set
 // may exceed the worst of the control set by more than +slack cycles.
