@@ -170,15 +170,15 @@ Targets
        tried
    * - clock
      - 390.625 MHz at the slow corner
-     - met at synthesis. The whole design, on this version's RTL before its last pdurx change, with 60 ps of
-       setup and 40 ps of hold uncertainty, maps to 1,157,178 cells and meets setup at WC with +12.0 ps, the
-       worst path in task, with no failing endpoint (``make synth``). Hold at BC fails by at most 41.9 ps on
-       20,259 endpoints before hold repair, which only the layout does, and the unbuffered reset net has
-       -331.8 ps of setup, which buffering in layout must fix. The same task path gave +185.0 ps on the
-       previous version's RTL, so the figure moves by about 170 ps between runs. The changed units were also
-       run one by one (``make synth UNIT=<unit>``), pdurx with its last change, and meet setup at WC: tcprx
-       +38.1 ps, task +3.8 ps, pdurx +183.4 ps, erl +526.9 ps and dma +194.4 ps. No layout has confirmed
-       any of these figures
+     - met at synthesis. The whole design, on this version's RTL before the forwarding select of the task
+       records was split, with 60 ps of setup and 40 ps of hold uncertainty, maps to 1,191,347 cells and
+       meets setup at WC with +80.9 ps, the worst path in task, with no failing endpoint (``make synth``).
+       Hold at BC fails by at most 41.9 ps on 19,735 endpoints before hold repair, which only the layout
+       does, and the unbuffered reset net has -336.7 ps of setup, which buffering in layout must fix. The
+       changed units were also run one by one on this version's RTL (``make synth UNIT=<unit>``) and meet
+       setup at WC: task +40.6 ps and dma +233.3 ps. task's record-to-mirror path gave -117.6 ps in a unit
+       run before the select was split and +88.8 ps in the whole-design run, so its slack moves by about
+       200 ps between runs. No layout has confirmed any of these figures
    * - coverage
      - 90% of the line and branch points of every unit and of the whole RTL, and every cover point hit
      - lines and branches met by every unit and every library cell, 98.1% of line and 97.3% of branch

@@ -636,10 +636,11 @@ reassembly settings were registered had these paths above +17 ps and failed inst
 Units of this version
 ~~~~~~~~~~~~~~~~~~~~~
 
-The units whose RTL this version changed were run once more with ``make synth UNIT=<unit> JOBS=2``, at full
-size, on a machine that also ran simulations. task, pdurx and dma ran on this version's RTL. tcprx and erl
-ran before the units were merged, on RTL that is the same as this version's apart from the wrapping of one
-line in erl.
+This version changes task (the ITT table, the submission decision of the update stage and the forwarding
+select of the task records) and dma (the hold of new bursts while stopped and the idle term). Both were run
+with ``make synth UNIT=<unit> JOBS=2`` at full size on this version's RTL, on a machine that also ran
+simulations. The tcprx, pdurx and erl rows are the previous version's runs, whose RTL this version did not
+change.
 
 .. list-table::
    :header-rows: 1
@@ -659,11 +660,11 @@ line in erl.
      - +38.1
      - -62.8
    * - ``task``
-     - 222,901
-     - 52,284
-     - 12,134
-     - 96
-     - +3.8
+     - 252,523
+     - 55,641
+     - 14,797
+     - 84
+     - +40.6
      - -38.6
    * - ``pdurx``
      - 85,040
@@ -687,14 +688,16 @@ line in erl.
      - +233.3
      - -61.9
 
-No unit fails setup. The path from ``time_base`` on which the previous version's tcprx missed by 30.4 ps
-is not among this run's worst paths of tcprx. task's worst path runs from ``hdr_req.data`` into the header intake queue (38 cells),
-which this version did not change. The same path gave +58.5 ps in another run of the target on nearly the
-same RTL, so the figure moves between runs. tcprx's worst path runs from ``rx_segment.valid`` to
-``tcp_rx.req_index``, pdurx's from ``conn_cmd.data`` to ``conn_cmd.ready`` (6 cells), erl's ends at
-``sess_cfg.req_index`` (17 cells), and dma's runs from the configuration input to ``req_ready`` (5 cells).
-task's nine new macros hold the firmware request queue, pdurx's seven new ones the parked requests, and
-erl's two the event queue.
+No unit fails setup. task's worst path runs from the ``pdu_end.valid`` port to ``busy`` (7 cells), and its
+worst internal path from the window's mirror index to its reserve start (43 cells, +50.9 ps). The ITT
+table is not among the 20 worst paths. It adds about 30,000 cells and 9,856 flops, and the 12 macros of the
+previous table (four way RAMs and eight tag banks) are gone. The same target on this version's RTL before the forwarding select of the task records was
+split into one flop for each record group failed setup by 122.8 ps (1,050 endpoints). The single select
+flop drove all 1,713 record bits through a chain of about 40 buffers to the write data of the record
+macros, and the record read data reached the task mirror with -117.6 ps. Both paths meet the clock with
+the split. tcprx's worst path runs from ``rx_segment.valid`` to ``tcp_rx.req_index``, pdurx's from
+``conn_cmd.data`` to ``conn_cmd.ready`` (6 cells), erl's ends at ``sess_cfg.req_index`` (17 cells), and
+dma's runs from the configuration input to ``req_ready`` (5 cells).
 
 pdutx and tcptx are unchanged in this version. Their last runs, ``make synth-units UNITS="tcprx task pdutx"
 SYNTH_PARALLEL=1`` and ``make synth-units UNITS="pdurx tcptx" SYNTH_PARALLEL=1`` on the previous version's
@@ -705,10 +708,9 @@ RTL, gave +83.3 ps for pdutx (150,485 cells, 17 macros), with its worst path fro
 Whole design
 ~~~~~~~~~~~~
 
-``make synth JOBS=2`` of the whole design ran on this version's RTL before its last pdurx change (two park
-places a connection and the release of a parked request at once), with the clock uncertainty of
-`Constraints`_, on a machine that also ran simulations. Yosys took 4,915 s. pdurx's last change and
-dma's hold of new bursts while stopped were run only on their own (section `Units of this version`_).
+``make synth JOBS=2`` of the whole design ran on this version's RTL before the forwarding select of the task
+records was split (section `Units of this version`_), with the clock uncertainty of `Constraints`_, on a
+machine that also ran simulations. Yosys took 3,773 s.
 
 .. list-table::
    :header-rows: 1
@@ -718,11 +720,11 @@ dma's hold of new bursts while stopped were run only on their own (section `Unit
      - RAM macros
      - Setup WC (ps)
      - Hold BC (ps)
-   * - 1,157,178
-     - 271,000
-     - 470
-     - +12.0 (none failing)
-     - -41.9 (20,259 failing)
+   * - 1,191,347
+     - 275,000
+     - 458
+     - +80.9 (none failing)
+     - -41.9 (19,735 failing)
 
 .. list-table::
    :header-rows: 1
@@ -738,9 +740,9 @@ dma's hold of new bursts while stopped were run only on their own (section `Unit
      - 5,115.8
      - 15
    * - dma
-     - 64,620
-     - 14,594.3
-     - 4,436.7
+     - 65,543
+     - 14,659.2
+     - 4,438.9
      - 39
    * - erl
      - 18,199
@@ -753,57 +755,58 @@ dma's hold of new bursts while stopped were run only on their own (section `Unit
      - 3,331.5
      - 8
    * - pdurx
-     - 84,026
-     - 13,809.9
-     - 5,161.0
+     - 84,923
+     - 14,110.8
+     - 5,061.8
      - 12
    * - pdutx
-     - 150,284
-     - 25,959.8
+     - 150,182
+     - 25,940.1
      - 10,216.9
      - 17
    * - rxparse
-     - 67,605
-     - 26,228.5
+     - 67,179
+     - 26,189.1
      - 3,368.3
      - 37
    * - task
-     - 222,240
-     - 52,232.2
-     - 12,133.8
-     - 96
+     - 253,879
+     - 55,633.2
+     - 14,794.3
+     - 84
    * - tcprx
-     - 93,978
-     - 18,142.7
+     - 94,597
+     - 18,181.6
      - 4,748.3
      - 44
    * - tcptx
-     - 271,619
-     - 63,362.9
+     - 272,031
+     - 63,408.0
      - 16,854.8
      - 190
    * - timer
-     - 43,723
-     - 8,469.7
+     - 43,930
+     - 8,481.6
      - 2,300.0
      - 10
 
-The top level itself holds 153 cells. The worst setup endpoints are in task, from a record macro's read data
-to the task mirror flops (+12.0 ps, 51 cells). The worst endpoint of dma has +301.7 ps and of tcptx +396.2
-ps, and every other unit is above +500 ps. Setup at BC has +924.9 ps. The paths that cross units without a
-flop, named under `Units as the top`_, meet the clock in this run. The previous version's RTL gave +185.0 ps
-on the same task path over 41 cells (1,142,939 cells), and task's record and mirror logic did not change
-between the two, so the slack moves by about 170 ps between runs of the flow on nearly the same logic.
+The top level itself holds 153 cells. The worst setup endpoint is in task, from the window's mirror index to
+its reserve start (+80.9 ps, 44 cells), followed by task's record read data to the task mirror flops
+(+88.8 ps, 47 cells). The worst endpoint of tcptx has +262.4 ps and of dma +383.7 ps, and every other unit
+is above +500 ps. Setup at BC has +895.9 ps. The paths that cross units without a flop, named under
+`Units as the top`_, meet the clock in this run. The same record-to-mirror path gave -117.6 ps in the unit
+run of task on the same RTL and +12.0 ps in the previous version's whole-design run, so its slack moves by
+about 200 ps between runs of the flow on nearly the same logic.
 
-Hold at BC fails on 20,259 endpoints of every unit, by at most 41.9 ps, which is the 40 ps of hold
+Hold at BC fails on 19,735 endpoints of every unit, by at most 41.9 ps, which is the 40 ps of hold
 uncertainty plus a few ps. Synthesis inserts no hold buffers, so these figures are the input of hold repair
-after placement, not a result. The reset net has -331.8 ps of setup at WC before it is buffered and is not
+after placement, not a result. The reset net has -336.7 ps of setup at WC before it is buffered and is not
 counted above.
 
 Misses
 ------
 
-- Hold at BC fails on 20,259 endpoints of the whole design by at most 41.9 ps before hold repair, which only
+- Hold at BC fails on 19,735 endpoints of the whole design by at most 41.9 ps before hold repair, which only
   the layout does.
 - ``tcptx`` failed setup at WC by 298.5 ps (``make synth UNIT=tcptx``) before its stall was registered, on
   the path described under `tcptx context pipeline`_. In the whole design the registered stall meets the
