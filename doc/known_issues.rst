@@ -506,6 +506,18 @@ Registers and power
 Testbench
 ~~~~~~~~~
 
+- The quiesce runs rarely catch a stop that fails to hold new bursts in dma. On a copy of the RTL without
+  the hold, ``top_reduced/quiesce_digest_writeback`` passed at its own seed and at six of eight other seeds,
+  and failed at two on the testbench's check that no AXI transfer starts after idle. The checker property
+  for the same rule has not been seen to fire.
+- The transmit monitor logs a frame of the block that a reset cuts as a drop, but no run cuts one, so that
+  logging has never run. ``check_pcap.py`` lets the first logged drop of a connection explain every later
+  loss item on it, so a drop logged for a reset also hides later losses on that connection.
+- No run clears the stop bit without a reset, and the quiesce rounds wait for every backend command before
+  they stop, so a stale completion across the reset is not exercised there.
+- The unit run ``task/itt_lookup`` checks the answer time of R2T SNACKs and unsolicited Data-Out, not of Data
+  SNACKs, and does not complete its WRITEs. At the top level only the ``erl/itt_set_*`` runs send SNACKs for
+  tasks that share a set, and their timing samples send DataACKs, which look up no ITT.
 - Only the unit run ``pdurx/firmware_refused`` refuses an immediate request without data whose place in
   pdurx is taken. The random pdurx runs avoid the case, and no top-level run produces it.
 - The runs ``multi/event_*`` and ``multi/exception_queue_full_*`` keep one queue unpopped while the other is
