@@ -412,6 +412,10 @@ Receive and transmit
 Error recovery
 ~~~~~~~~~~~~~~
 
+- The specification's Errors table gives no answer for a DataACK SNACK at ERL 1 and 2. A DataACK whose
+  Target Transfer Tag is 0xffffffff, for a READ that has sent no Data-In, is answered with a Reject of reason
+  0x04 (seen in ``erl/itt_set_timing_64``). RFC 7143 has a DataACK carry the tag of the Data-In whose A bit
+  it answers, so such a DataACK breaks the protocol, but the table does not say so.
 - erl's event queue holds 256 events, four for each use of every connection. The count of four rests on
   reading tcprx and tcptx (one FIN and one RST from tcprx, one of ``EVT_CLOSED``, the two limits and
   ``EVT_DROPPED`` from tcptx, one down event of erl's stop), and no check proves it. After a stop for a peer
