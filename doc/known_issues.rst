@@ -181,7 +181,7 @@ Targets
        200 ps between runs. No layout has confirmed any of these figures
    * - coverage
      - 90% of the line and branch points of every unit and of the whole RTL, and every cover point hit
-     - lines and branches met by every unit and every library cell, 98.1% of line and 97.3% of branch
+     - lines and branches met by every unit and every library cell, 98.0% of line and 97.4% of branch
        points over the whole RTL (``make coverage``). 5 of the 69 cover points have no hit. Each is listed
        with its reason in ``dv/known_coverage_misses.txt``, which ``make coverage`` reports as known misses
    * - layout

@@ -87,7 +87,7 @@ every target.
 | tcprx, one segment | at most 8 cycles | 4.63 cycles over 8 connections, 3.97 on one, in order and out of order | `make test`, run `tcprx/rate` |
 | pdurx, context switch | no lost cycle | none lost, and other connections flow while a header waits for task | `make test`, runs `pdurx/switch`, `pdurx/switch_seed7`, `pdurx/overlap` |
 | worst setup slack at WC, 2.56 ns, with 60 ps of clock uncertainty | at least 0 | met by the whole design, +80.9 ps, no failing endpoint, the worst path in task, on this version's RTL before the forwarding select of the task records was split (`make synth`); the changed units were also run one by one on this version's RTL and meet it: task +40.6 ps and dma +233.3 ps (`make synth UNIT=<unit>`); tcprx (+38.1 ps), pdurx (+183.4 ps), erl (+526.9 ps), pdutx (+83.3 ps) and tcptx (+159.0 ps) are unchanged since their last unit runs | `make synth`, `make synth UNIT=<unit>`, `make synth-units` |
-| line and branch coverage of every unit | at least 90% each | every unit met (whole RTL 98.1% of line and 97.3% of branch points); 5 of 69 cover points have no hit, each listed with its reason | `make coverage` |
+| line and branch coverage of every unit | at least 90% each | every unit met (whole RTL 98.0% of line and 97.4% of branch points); 5 of 69 cover points have no hit, each listed with its reason | `make coverage` |
 | power, 64 idle connections against the READ throughput case | at most 10% | 49.4 mW against 67.2 mW, 73.5% on the previous version's netlist (missed). Every RAM macro model of the platform leaks a flat 128.9 uW, so the 350 macros of the previous version's RTL leak 45.1 mW and no change of the logic can bring the ratio below 67% | `make power` |
 | layout of every unit at reduced size | routed, no DRC, no negative slack | not reached; erl passed clock tree synthesis and global routing without violations, no unit finished detailed routing | `make pnr` |
 | netlist simulation, READ and WRITE on the reduced netlist and every control output known after reset | both pass | not run, the reduced whole-design netlist has not been made | `make netlist-sim` |
