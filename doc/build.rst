@@ -45,7 +45,8 @@ mutants`` through ``.ci/run``, which first installs the Debian packages the test
      - removes ``build/``
 
 Every product goes under ``build/`` (``BUILD=<folder>`` moves it). ``JOBS=<n>`` sets how many tests build and
-run at a time (default: the number of cores). A check that cannot run, because a file or a tool is missing, fails.
+run at a time (default: the number of cores). The top-level benches, which take longest to build, start first,
+those with the most runs ahead. A check that cannot run, because a file or a tool is missing, fails.
 
 ``SIZE=reduced`` builds the design at the sizes used for layout (8 connections, 4 sessions and 32 tasks) by
 defining ``CW_SIZE_REDUCED`` for ``make lint``, ``make elab``, ``make test`` and the synthesis targets. The
@@ -301,7 +302,8 @@ run.
 unchanged tree. Meanwhile it copies the tree to ``build/mutants/<id>/tree`` for each row, applies the row
 (finding the line again if it has moved), and builds the test. The first row built for a given run runs that
 run on the unchanged build, and every row of that run waits for the result. A row's test runs only once its
-baseline has passed. ``--jobs`` sets how many builds and runs go on at a time (default ``JOBS``, else 2), and
+baseline has passed. Baselines and rows of the top-level benches start first, in the same order as in ``make test``.
+``--jobs`` sets how many builds and runs go on at a time (default ``JOBS``, else 2), and
 ``make mutants`` passes ``JOBS`` on. A failing run, including a cycle-watchdog ``$fatal``, kills the fault. A passing run
 means the fault survived. A build error, a wall-clock timeout, a baseline that fails or a line that is gone is
 an error. Mutant builds switch off Verilator's lint and style warnings, because a fault often leaves a signal

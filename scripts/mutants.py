@@ -475,9 +475,13 @@ def run(arguments):
             print(f"mutants: {error}")
         return 1
     counts = {"killed": 0, "survived": 0, "known": 0, "waived": 0, "error": 0}
+    # Start the baselines and faults of the top-level benches first, because their builds take longest
+    order = {test.name: rank for rank, test in enumerate(run_tests.build_order(run_tests.discover(root)))}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        builds = [pool.submit(baseline.build) for baseline in baselines.values()]
-        futures = {pool.submit(run_mutant, root, build_root, row, baselines): row["id"] for row in rows}
+        builds = [pool.submit(baseline.build) for baseline in
+                  sorted(baselines.values(), key=lambda baseline: order.get(baseline.test_name, len(order)))]
+        ordered = sorted(rows, key=lambda row: order.get(row["test"].split("/", 1)[0], len(order)))
+        futures = {pool.submit(run_mutant, root, build_root, row, baselines): row["id"] for row in ordered}
         for future in concurrent.futures.as_completed(futures):
             outcome, message = future.result()
             mutant_id = futures[future]

@@ -116,6 +116,15 @@ def discover(root):
     return tests
 
 
+def build_order(tests):
+    """Return the tests with the top-level benches first, those with the most runs first among them.
+
+    A top-level bench takes several times as long to build as a unit bench, and its runs wait for it,
+    so starting these builds first keeps the cores busy to the end.
+    """
+    return sorted(tests, key=lambda test: (test.folder.parent.name != "tests", -len(test.runs)))
+
+
 def read_known_list(root, relative):
     """Read a list of names, each with its reason, returning ({name: reason}, [error, ...])."""
     known = {}
@@ -282,7 +291,7 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as build_pool, \
             concurrent.futures.ThreadPoolExecutor(max_workers=workers) as run_pool:
         builds = {build_pool.submit(build_and_report, test, build_dir, arguments.size,
-                                     arguments.coverage): test for test in tests}
+                                     arguments.coverage): test for test in build_order(tests)}
         run_futures = []
         for future in concurrent.futures.as_completed(builds):
             if future.result():
